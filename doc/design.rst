@@ -1,0 +1,257 @@
+Eyebright-PPR design
+====================
+
+The block is built from identical slices that run in lockstep. A slice serves one
+input lane and its 15 channels in time multiplex, one channel per cycle. The
+slices hand their per-channel results to three chip-level units: ``eb_sum`` and
+``eb_frame`` gather a crossing of results and ship fixed-latency frames, and
+``eb_readout`` keeps the last 128 crossings and ships the windows that accepts
+ask for. ``eb_timing`` and ``eb_regs`` serve everything else.
+
+This document describes how the units are split and what passes between them.
+What is seen at the ports and registers is in ``interface.rst``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - One per
+     - Job
+   * - ``eb_timing``
+     - chip
+     - counters, BCR and ECR, commit, bunch-pattern RAM, test pulses, accepts
+   * - ``eb_tag_chain``
+     - chip
+     - shared delay line of the timing tag, one tap per cycle of offset
+   * - ``eb_align``
+     - slice
+     - lane lock, parity, align RAM, coarse delay, masking, lane status
+   * - ``eb_ped``
+     - slice
+     - pedestal subtraction and tracker, sample word
+   * - ``eb_fir``
+     - slice
+     - five-tap filter, drop and clip
+   * - ``eb_peak``
+     - slice
+     - peak finder and identification mask
+   * - ``eb_sat``
+     - slice
+     - saturation identification
+   * - ``eb_decide``
+     - slice
+     - energy range, decision table, final veto
+   * - ``eb_cal``
+     - slice
+     - calibration and result word
+   * - ``eb_slice``
+     - slice
+     - structural wrapper of the seven slice units
+   * - ``eb_sum``
+     - chip
+     - jet elements and crossing total
+   * - ``eb_frame``
+     - chip
+     - gather banks, framing, CRC
+   * - ``eb_readout``
+     - chip
+     - pipeline memory, accept queue, copy engine, derandomizer, stream
+   * - ``eb_regs``
+     - chip
+     - AXI4-Lite, global registers, configuration bus, status, rate meters
+   * - ``eb_top``
+     - chip
+     - wiring
+
+Shared pieces are modules of their own: ``eb_ram_1r1w`` and ``eb_ram_1p`` (RAM
+wrappers), ``eb_crc16_step``.
+
+Pipeline offsets
+----------------
+
+Every slice stream carries one channel per cycle. We name a point in the
+pipeline by its offset: the data of crossing ``n``, channel ``c`` is at offset
+``K`` in cycle ``T0(n) + c + K``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - What is there
+   * - 0
+     - nominal input word, timing counters
+   * - 22
+     - aligned word (``raw``, ``mask``), output of ``eb_align``
+   * - 24
+     - ``d``, sample word, output of ``eb_ped``
+   * - 60
+     - ``y[n]``, ``m5[n]``, output of ``eb_fir``
+   * - 76
+     - ``peak[n]``, ``mid[n]``, ``y[n]`` from ``eb_peak``; ``sat[n]``,
+       ``sat[n+1]``, ``satpulse[n]`` from ``eb_sat``
+   * - 78
+     - ``id[n]`` and flags, output of ``eb_decide``
+   * - 79
+     - result word and tower ET, output of ``eb_cal``
+   * - 105
+     - frame header of crossing ``n`` (phase 0)
+
+The filter waits two crossings for ``d[n+2]`` (offset 54) and takes 6 cycles.
+The peak finder waits for ``y[n+1]`` (offset 75). Calibration runs from offset
+60 while the peak finder waits. The last channel of a crossing leaves the slice
+at offset 93 and the header leaves at 105.
+
+Timing tag
+----------
+
+``eb_timing`` produces the tag of the current cycle (offset 0): phase, crossing
+number, index, and the empty, orbit-start, commit, test-pulse, synchronized and
+valid bits (``EB_TAG_*`` in ``eb_defs.vh``). ``eb_tag_chain`` delays it by one
+cycle per tap. The tap at offset ``K`` shows, in cycle ``T0(n) + c + K``, the tag
+of crossing ``n`` with phase ``c``, so every unit reads the channel and crossing
+of its data from the tap that matches its input. A unit's ports name their taps
+``tag_K``. The chain is reset to zero, so the valid bit marks tags made after
+reset.
+
+Configuration bus
+-----------------
+
+``eb_regs`` reaches the per-channel banks through one bus to every slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``cfg_write``
+     - 1
+     - write strobe, one cycle
+   * - ``cfg_read``
+     - 1
+     - read strobe, one cycle
+   * - ``cfg_addr``
+     - 12
+     - slice 11:8, channel slot 7:4, word 3:0
+   * - ``cfg_wdata``
+     - 32
+     - write data
+   * - ``cfg_wstrb``
+     - 4
+     - byte enables
+   * - ``cfg_rdata``
+     - 32
+     - read data
+
+Each unit decodes the words it owns (``EB_WORD_*``) and registers its read data
+one cycle after ``cfg_read``, zero when not addressed. ``eb_slice`` ORs its units
+and registers again, so a slice answers two cycles after ``cfg_read``.
+``eb_top`` ORs the slices and registers once more, so ``eb_regs`` sees read data
+three cycles after it issues ``cfg_read``. ``eb_regs`` decides SLVERR from the
+address map before it uses the bus.
+
+Shadow and active copies of a per-channel setting sit in the unit that uses it.
+A unit loads the active copy of channel ``c`` when its input tap shows the commit
+bit together with phase ``c``, and its global settings when the tap shows the
+commit bit with phase 0. Global shadow values come from ``eb_regs`` as plain
+wires, and every unit keeps its own active copy. Shadow writes are held off while
+a commit passes through the pipeline, so a shadow never changes while a unit
+may still load it.
+
+Chip-level connections
+----------------------
+
+``eb_timing`` sends accepts to ``eb_readout`` one per cycle. Each accept carries
+the event number, ECR count, crossing number, index, test-pulse flag and the
+readout settings active when it arrived (window, pre-samples, latency, zero
+suppression, after clamping). An internal and an external accept in one cycle
+leave in two cycles, external first, each stamped with the values of the cycle
+it arrived in.
+
+Each slice sends its sample word at offset 24 and its result word and tower ET
+at offset 79 to the chip-level units. In a given cycle every slice presents the
+same channel slot ``c``, so the chip units see global channels ``15s + c`` for
+all ``s`` together.
+
+Unit ports
+----------
+
+Every unit has ``clk`` and ``rst_n``. Tag inputs are ``EB_TAG_W`` bits wide. Slice
+units take a ``SLICE`` parameter and the configuration bus (``cfg_write``,
+``cfg_read``, ``cfg_addr``, ``cfg_wdata``, ``cfg_wstrb`` in, ``cfg_rdata`` out).
+The number after a signal group is its offset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Inputs
+     - Outputs
+   * - ``eb_align``
+     - ``s_lane_data[15:0]``, ``tag_0``, ``tag_20``, ``tag_22``,
+       ``orbit_length[11:0]`` (active), ``clear_flags``
+     - 22: ``al_raw[13:0]``, ``al_mask``; ``lane_locked``, ``lane_error``,
+       ``channel_error``
+   * - ``eb_ped``
+     - ``tag_22``, 22: ``al_raw``, ``al_mask``
+     - 24: ``ped_d[14:0]`` (signed), ``ped_mask``, ``ped_raw[13:0]``,
+       ``sample_word[15:0]``
+   * - ``eb_fir``
+     - ``tag_24``, 24: ``ped_d``, ``ped_mask``
+     - 60: ``fir_y[15:0]``, ``fir_m5``
+   * - ``eb_sat``
+     - ``tag_24``, 24: ``ped_raw``, ``ped_d``, ``ped_mask``;
+       ``sat_code[13:0]``, ``veto[3:0]`` (shadow)
+     - 76: ``sat_now``, ``sat_next``, ``sat_pulse``
+   * - ``eb_peak``
+     - ``tag_60``, 60: ``fir_y``, ``fir_m5``
+     - 76: ``peak``, ``peak_mid``, ``peak_y[15:0]``
+   * - ``eb_decide``
+     - ``tag_76``, 76: ``peak``, ``peak_mid``, ``peak_y``, ``sat_now``,
+       ``sat_next``, ``sat_pulse``; ``decision_table[31:0]``, ``veto[3:0]``
+       (shadow)
+     - 78: ``dec_id``, ``dec_peak``, ``dec_sat``, ``dec_satpulse``, ``dec_mid``
+   * - ``eb_cal``
+     - ``tag_60``, 60: ``fir_y``; ``tag_78``, 78: ``dec_*``
+     - 79: ``result_word[15:0]``, ``tower_et[9:0]``
+   * - ``eb_slice``
+     - ``s_lane_data[15:0]``, taps 0, 20, 22, 24, 60, 76, 78, ``orbit_length``,
+       ``clear_flags``, ``sat_code``, ``veto``, ``decision_table``
+     - 24: ``sample_word``; 79: ``result_word``, ``tower_et``;
+       ``lane_locked``, ``lane_error``, ``channel_error``
+   * - ``eb_tag_chain``
+     - ``tag_in`` (offset 0)
+     - ``tag_taps``, tap ``K`` in bits ``K*EB_TAG_W +: EB_TAG_W`` for ``K`` = 0
+       to ``DEPTH``
+   * - ``eb_timing``
+     - strobes, ``commit_request``, ``tp_command``, shadow ``orbit_length``,
+       ``tp_*``, ``ro_*``; bunch-pattern request port from ``eb_regs``
+     - ``tag_out`` (offset 0), ``tp_fire``, accept port, ``orbit_length_active``,
+       status (``synchronized``, ``commit_pending``, ``commit_holdoff``,
+       ``pattern_busy``, error pulses, counters)
+   * - ``eb_readout``
+     - ``tag_0``, ``tag_24``, ``tag_79``, ``sample_word`` and ``result_word`` of
+       every slice, accept port, shadow ``busy_level``, ``busy_queue``
+     - ``m_axis_*``, ``busy``, status pulses
+   * - ``eb_regs``
+     - ``s_axil_*``, status, ``tower_et`` of every slice with ``tag_79``
+     - configuration bus, shadow globals, ``commit_request``, command pulses,
+       bunch-pattern request port, ``irq``
+
+The accept port is ``acc_valid``, ``acc_event[23:0]``, ``acc_ecr[7:0]``,
+``acc_crossing[11:0]``, ``acc_index[11:0]``, ``acc_test_pulse``,
+``acc_window[2:0]``, ``acc_pre[2:0]``, ``acc_latency[6:0]``, ``acc_zs``, one
+accept per cycle with no back-pressure.
+
+The bunch-pattern request port is ``bp_req_valid``, ``bp_req_ready``,
+``bp_req_write``, ``bp_req_addr[6:0]``, ``bp_req_wdata[31:0]``,
+``bp_req_wstrb[3:0]``, then ``bp_rsp_valid`` and ``bp_rsp_rdata[31:0]`` for
+every request (reads return data, writes return an acknowledgement).
+``bp_req_ready`` is low during the clear after reset, the copy-back and the
+commit hold-off.
+
+Chip-wide buses concatenate slices with slice 0 in the low bits, for example
+``sample_word`` of slice ``s`` in bits ``16s+15:16s``.

@@ -1,0 +1,1051 @@
+Eyebright-PPR interface specification
+=====================================
+
+Eyebright-PPR takes the samples of 240 calorimeter trigger towers (60 in the small
+build), filters them, finds the bunch crossing of every pulse, calibrates it to a
+10-bit transverse energy, and ships the energies and 2x2 jet-element sums in
+fixed-latency frames. A triggered readout keeps the last 128 crossings of samples
+and results and ships a window of them for every Level-1 accept.
+
+Everything the block shows at its ports and registers is defined here. The
+reference model and the tests are written from this document alone. Widths,
+fields and offsets named here also appear in ``rtl/eb_defs.vh``.
+
+Builds and clocking
+-------------------
+
+One top-level parameter, ``NUM_SLICES``, selects the build. A slice serves one
+input lane and 15 channels, one channel per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Large
+     - Small
+   * - ``NUM_SLICES``, input lanes
+     - 16
+     - 4
+   * - Channels
+     - 240
+     - 60
+   * - Tower lanes (``3 * NUM_SLICES / 4``)
+     - 12
+     - 3
+   * - Jet-element lanes (``NUM_SLICES / 4``)
+     - 4
+     - 1
+   * - Jet elements
+     - 60
+     - 15
+   * - Derandomizer capacity (64-bit beats)
+     - 8192
+     - 2048
+
+There is one clock, ``clk``, at 600 MHz, phase-locked off chip to the 40 MHz
+bunch-crossing clock, so a crossing is 15 cycles. Slice ``s`` takes lane ``s``
+and global channels ``15s`` to ``15s+14``. Global channel ``g = 15s + c`` is
+handled in phase ``c`` of every crossing. Registers, frames and events always
+use the global channel number.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - core clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_lane_data``
+     - in
+     - ``16 * NUM_SLICES``
+     - input lane ``s`` in bits ``16s+15:16s``, one word per cycle
+   * - ``bcr_strobe``
+     - in
+     - 1
+     - bunch-counter reset
+   * - ``ecr_strobe``
+     - in
+     - 1
+     - event-counter reset
+   * - ``l1a_strobe``
+     - in
+     - 1
+     - Level-1 accept
+   * - ``tp_request``
+     - in
+     - 1
+     - test-pulse request
+   * - ``tp_fire``
+     - out
+     - 1
+     - test-pulse strobe to the front end
+   * - ``m_tower_data``
+     - out
+     - ``16 * 3 * NUM_SLICES / 4``
+     - tower lane ``t`` in bits ``16t+15:16t``
+   * - ``m_jet_data``
+     - out
+     - ``16 * NUM_SLICES / 4``
+     - jet-element lane ``j`` in bits ``16j+15:16j``
+   * - ``m_lane_sof``
+     - out
+     - 1
+     - high with the header word of every output lane
+   * - ``m_axis_tdata``
+     - out
+     - 64
+     - readout stream data
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - readout stream valid
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - readout stream ready
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - last beat of an event (the trailer)
+   * - ``busy``
+     - out
+     - 1
+     - readout busy
+   * - ``s_axil_awaddr``
+     - in
+     - 16
+     - write address (byte address, bits 1:0 ignored)
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     - write address handshake
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - write data
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - write byte strobes
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     - write data handshake
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - write response (OKAY or SLVERR)
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1
+     - write response handshake
+   * - ``s_axil_araddr``
+     - in
+     - 16
+     - read address
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+     - read address handshake
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - read data
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - read response
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1
+     - read data handshake
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, OR of the enabled sticky flags
+
+Strobes are sampled on every rising edge and are one cycle wide. Two strobes of
+the same kind in consecutive cycles are two strobes.
+
+Reset
+-----
+
+``rst_n`` is synchronous and active low. It resets every counter, every piece of
+control state, every shadow and active configuration value to its default, and
+every per-channel history to zero. RAM contents are not reset. While ``rst_n``
+is low:
+
+* ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``,
+  ``s_axil_rvalid`` and ``m_axis_tvalid`` are low,
+* ``busy`` is high and ``irq`` and ``tp_fire`` are low,
+* strobes are ignored,
+* ``m_tower_data``, ``m_jet_data`` and ``m_lane_sof`` are zero.
+
+In the first cycle after reset (the first edge with ``rst_n`` high) the block
+samples strobes and may accept an AXI4-Lite address. A read in that cycle
+returns reset values. An accept in that cycle yields an event with the
+data-lost flag, because the pipeline memory holds no written rows yet.
+``busy`` stays high after reset until 128 crossings of the pipeline memory have
+been written, then follows the rules of the readout section.
+
+After reset the bunch-pattern RAM is cleared (both banks, 256 port cycles).
+Until the clear ends every crossing reads as filled (empty bit zero) and
+writes to the bunch pattern are held off.
+
+Timing reference
+----------------
+
+The timing unit counts the phase (0 to 14), the crossing number (0 to orbit
+length minus 1), a 12-bit free-running crossing index that ignores the orbit
+(it wraps at 4096), the orbit count (24 bits) and the event number (a 24-bit
+count and an 8-bit ECR count).
+
+After reset the counters run freely: the first cycle after reset is phase 0 of
+crossing 0, index 0. We call ``T0(n)`` the cycle in which the counters show
+phase 0 of crossing ``n``.
+
+BCR rules
+~~~~~~~~~
+
+A BCR strobe in cycle ``t`` announces that cycle ``t+1`` is phase 0 of
+crossing 0.
+
+* The first BCR after reset sets the phase to 0 and the crossing to 0 in cycle
+  ``t+1`` and sets the synchronized status bit. The crossing that it cuts short
+  still advances the index and the tag of the new crossing is a new crossing.
+* A later BCR in a cycle whose phase is not 14 changes nothing but sets the
+  sticky phase-error flag.
+* A later BCR in phase 14 whose next crossing would not be 0 sets the crossing
+  to 0 in cycle ``t+1`` and sets the sticky crossing-error flag. A BCR in phase 14
+  whose next crossing is 0 anyway changes nothing.
+
+The orbit count increments at every crossing 0 (including one forced by a BCR).
+
+Nominal input timing
+~~~~~~~~~~~~~~~~~~~~
+
+The input word of crossing ``n``, channel ``c`` is nominally due in cycle
+``T0(n) + c``. A lane may be skewed: its words may arrive between 0 and 14
+cycles after the nominal cycle, with one skew per lane. All latencies in this
+document are counted from the nominal cycle, so skew does not change them.
+
+Fixed latency
+~~~~~~~~~~~~~
+
+The header word of the frame of crossing ``n`` leaves in cycle ``T0(n) + 105`` on
+every output lane, for both builds, with every skew in the window, and after
+every reset and reconfiguration. Payload word ``k`` (1 to 13) leaves in
+``T0(n) + 105 + k`` and the CRC in ``T0(n) + 119``. The last payload word leaves
+118 cycles after the nominal arrival of the channel-0 word of its crossing. A
+coarse delay of ``D`` crossings adds ``15D`` cycles to the age of the data, not
+to the frame timing.
+
+Input lanes
+-----------
+
+.. list-table:: Input word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 13:0
+     - ADC sample, unsigned
+   * - 14
+     - frame marker, set on channel 0 of crossing 0 of the orbit
+   * - 15
+     - even parity: the XOR of all 16 bits is zero
+
+A lane sends 15 words per crossing, channels 0 to 14 in order, without gaps.
+
+Lock
+~~~~
+
+A lane evaluates markers only after the timing unit is synchronized. Before that
+it is unlocked and sets no error flag. A marker is in the skew window when it
+arrives in a cycle whose crossing number is 0, and its phase in that cycle is the
+lane skew.
+
+.. list-table:: Lane lock states
+   :header-rows: 1
+
+   * - State
+     - Left when
+   * - UNLOCKED
+     - a marker arrives in the skew window: go to CHECK and remember the skew
+   * - CHECK
+     - exactly ``15 * orbit length`` words later a marker arrives: LOCKED.
+       Any other marker, or none at that word: UNLOCKED with a lane error
+   * - LOCKED
+     - a marker at any other word, or no marker at the expected word:
+       UNLOCKED with a lane error
+
+A marker outside the skew window in any state is a lane error and leaves the
+lane UNLOCKED. A lane error sets the sticky lane flag and increments the lane's
+marker-error counter. The lane flag is cleared by software and does not hold
+the lane unlocked.
+
+Parity and masking
+~~~~~~~~~~~~~~~~~~
+
+Each input word is checked for even parity. A parity error on a locked lane sets
+the channel's sticky error flag and increments the lane's parity-error counter.
+
+The mask of a sample is decided when it is written to the align RAM and stored
+with it. A word is masked when any of these holds when it is written: the lane is
+not LOCKED, the word has a parity error, or the channel's sticky error flag is set.
+The sticky flag blocks the word that sets it and every later word until software
+clears the flag. The first word unmasked after a clear is the first word of that
+channel written in the cycle after the write that clears the flag, or later.
+A clear in the same cycle as a new parity error on the channel leaves the flag
+set.
+
+The software mask of a channel (``ALIGN`` word, bit 8) masks the aligned word of
+every crossing from its commit on without setting a flag.
+
+Coarse delay
+~~~~~~~~~~~~
+
+Each channel has a coarse delay ``D`` of 0 to 15 crossings. The aligned sample of
+crossing ``n`` is the word that arrived for crossing ``n - D``. The align RAM
+holds 32 crossings, so every delay is served from the RAM. After reset, or
+before a lane has written a crossing, the aligned word is masked.
+
+Slice processing
+----------------
+
+Each channel is processed independently, once per crossing. Histories before
+reset count as zero. Crossing numbers below are crossings of the aligned data.
+
+Aligned word
+~~~~~~~~~~~~
+
+For crossing ``n`` the aligned word gives ``raw[n]`` (14 bits) and ``mask[n]``.
+With playback enabled, the playback word replaces the aligned word (see
+Playback).
+
+Pedestal
+~~~~~~~~
+
+Each channel keeps a pedestal ``p`` (14-bit integer) and an average ``a`` (22
+bits, 8 fraction bits). Both are zero after reset.
+
+``d[n] = raw[n] - p`` as a 15-bit signed value, using ``p`` before the update of
+crossing ``n``. A masked sample gives ``d[n] = 0``.
+
+The tracker runs when ``PED_CONFIG.enable`` is set, the crossing is empty in the
+bunch pattern, and the sample is not masked. In that crossing:
+
+#. ``a = a + ((256 * raw[n] - a) >>> k)``, with an arithmetic shift (rounding
+   towards minus infinity) and ``k = PED_CONFIG.shift``.
+#. If ``a - 256 * p > 256 * band`` then ``p = p + 1``; else if
+   ``a - 256 * p < -256 * band`` then ``p = p - 1``, where
+   ``band = PED_CONFIG.band``.
+
+``p`` therefore moves by at most one count per crossing. A committed
+``PED_LOAD`` value ``v`` sets ``p = v`` and ``a = 256 * v`` before crossing ``B``
+is processed (see Commit).
+
+Filter
+~~~~~~
+
+``y[n] = a0*d[n+2] + a1*d[n+1] + a2*d[n] + a3*d[n-1] + a4*d[n-2]``, with signed
+10-bit coefficients, summed exactly (28 bits), then shifted right arithmetically
+by ``drop`` (0 to 15) and clipped to 0..65535. So ``y[n]`` equals
+``scipy.signal.lfilter([a0, a1, a2, a3, a4], 1, d)[n + 2]`` before the shift.
+The filter also passes ``m5[n]``, set when any of ``mask[n-2]`` to ``mask[n+2]``
+is set.
+
+Identification mask
+~~~~~~~~~~~~~~~~~~~
+
+Crossing ``n`` is masked for identification, ``mid[n]``, when any of
+``mask[n-3]`` to ``mask[n+3]`` is set (``m5[n-1] | m5[n] | m5[n+1]``). The peak
+test of ``n`` reads ``y[n-1]`` and ``y[n+1]``, which reach ``d[n-3]`` and
+``d[n+3]``, so the wider window keeps a masked sample next to the filter window
+from moving a pulse. A crossing with ``mid[n]`` set is never identified, has ET
+zero, and has the mask flag set in its result word.
+
+Peak finder
+~~~~~~~~~~~
+
+``peak[n] = (y[n] > y[n-1]) && (y[n] >= y[n+1]) && (y[n] >= PEAK_THR)``.
+A flat top of two equal values peaks on the first.
+
+Saturation
+~~~~~~~~~~
+
+``satsample[n]`` is set when ``raw[n] >= SAT_CODE`` and ``mask[n]`` is clear.
+Crossing ``s`` starts a saturated pulse when ``satsample[s]`` is set,
+``satsample[s-1]`` is clear and the saturation veto counter is zero. At a start:
+
+* if ``d[s-1] > SAT_THR.high`` and ``d[s-2] > SAT_THR.low`` (signed compare),
+  the identification goes to ``s``, so ``sat[s] = 1``,
+* otherwise it goes to ``s+1``, so ``sat[s+1] = 1``.
+
+A start loads the saturation veto counter with ``VETO`` and every later crossing
+of the channel decrements it while it is above zero, so a further start is
+possible only ``VETO + 1`` or more crossings later. ``satpulse[n]`` is set when
+any of ``satsample[n-2]`` to ``satsample[n+2]`` is set. The orbit wrap does not
+disturb any history.
+
+Decision
+~~~~~~~~
+
+The energy range of ``n`` is SAT (3) when ``satpulse[n]`` is set, else HIGH (2)
+when ``y[n] >= RANGE_THR.high``, else MID (1) when ``y[n] >= RANGE_THR.mid``,
+else LOW (0).
+
+The table index is ``{range[1:0], peak[n], sat[n], sat[n+1]}`` (5 bits, range
+most significant) and ``cand[n] = DECISION_TABLE[index] && !mid[n]``. The
+default table 0xCCF0F0F0 gives ``peak[n]`` in the three unsaturated ranges and
+``sat[n]`` in the SAT range, so a saturated pulse always wins over a peak found
+one crossing early.
+
+The final veto passes ``id[n] = cand[n]`` when the channel's veto counter is zero.
+An identification loads the counter with ``VETO`` and every later crossing
+decrements it while it is above zero. Two identifications of one channel are
+therefore at least ``VETO + 1`` crossings apart.
+
+Calibration
+~~~~~~~~~~~
+
+``e = ((y[n] - offset) * slope) >>> 8``, with ``y - offset`` signed 17 bits and
+``slope`` unsigned 12 bits, then ``e`` is clipped to 0..1023 and set to 0 when
+below ``NOISE_CUT``. The ET field of the result word is:
+
+* 0 when ``mid[n]`` is set,
+* 1023 when ``id[n]`` and ``satpulse[n]`` are set,
+* ``e`` otherwise.
+
+The tower ET of ``n`` is the ET field when ``id[n]`` is set, else 0.
+
+.. list-table:: Result word (16 bits, one per channel and crossing)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 9:0
+     - ET (before gating by ``id``)
+   * - 10
+     - ``id[n]``
+   * - 11
+     - ``peak[n]``
+   * - 12
+     - ``sat[n]``
+   * - 13
+     - ``satpulse[n]``
+   * - 14
+     - ``mid[n]``
+   * - 15
+     - zero
+
+.. list-table:: Sample word (16 bits, one per channel and crossing)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 13:0
+     - ``raw[n]`` (the aligned raw code, also when masked)
+   * - 14
+     - ``mask[n]``
+   * - 15
+     - above threshold: ``raw[n] >= ZS_THR`` of the channel
+
+Jet elements and total
+~~~~~~~~~~~~~~~~~~~~~~
+
+Jet element ``k`` is the sum of the tower ETs of global channels ``4k`` to
+``4k+3`` (12 bits). It is 4095 when any of those towers is 1023. The crossing
+total is the sum of all jet elements (24 bits), and it is 0xFFFFFF when any jet
+element is 4095.
+
+Output frames
+-------------
+
+Every output lane sends a 15-word frame per crossing, and every lane sends the
+same crossing in the same cycle. ``m_lane_sof`` is high with word 0.
+
+.. list-table:: Frame
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - header: bits 15:4 crossing number, bit 3 not valid, bit 2 test-pulse
+       crossing, bit 1 empty crossing, bit 0 commit crossing
+   * - 1 to 13
+     - 208 payload bits, most significant first (word 1 bit 15 is payload bit 207)
+   * - 14
+     - CRC-16
+
+The CRC uses the polynomial 0x1021, initial value 0xFFFF, no reflection and no
+final XOR, over words 0 to 13, each most significant bit first. It equals
+``binascii.crc_hqx`` over the 28 big-endian bytes with initial value 0xFFFF.
+
+Tower lane ``t`` carries channels ``20t`` to ``20t+19``. Its payload, from bit 207
+down, is the tower ET of channel ``20t`` (10 bits), then ``20t+1`` and so on to
+``20t+19``, then 8 flag bits: bit 7 any of the 20 channels has ``mid`` set, bit 6
+any has ``id`` and ``satpulse`` set, bit 5 any has ``id`` set, bits 4:0 zero.
+
+Jet lane ``j`` carries jet elements ``15j`` to ``15j+14`` (12 bits each, first
+element most significant), then the 24-bit crossing total, then 4 flag bits:
+bit 3 any of the lane's 60 channels has ``mid`` set, bit 2 any of the lane's jet
+elements is 4095, bit 1 the total is 0xFFFFFF, bit 0 zero.
+
+The header flags come from the timing tag of the crossing: empty from the
+active bunch pattern, test pulse when ``tp_fire`` was asserted in that crossing,
+commit when a commit took effect at that crossing. Not valid is set when the
+crossing's input arrived before the timing unit was synchronized or during
+reset. A not-valid frame has a zero payload and a correct CRC. After reset the
+lanes send zero, and the first frame header leaves in the first cycle after
+reset (105 cycles is exactly 7 crossings, so header cycles are the phase-0
+cycles). Frames of crossings whose input was due before or during reset carry
+crossing number 0 and are not valid. The first BCR after reset may cut short a
+frame that is not valid, because it moves the phase.
+
+Commit and configuration timing
+-------------------------------
+
+Configuration that shapes the data (everything marked *shadow* in the register
+map) is written to shadow copies. A write of 1 to ``COMMIT.request`` sets the
+pending flag. At the next crossing 0 after the request (the orbit boundary,
+crossing ``B``) the commit takes effect and the pending flag clears. A request
+in the last cycle of an orbit (phase 14 of the last crossing) commits at the
+boundary that follows in the next cycle.
+
+From the boundary until the commit has passed the whole pipeline (``T0(B) +
+128``), writes to shadow registers, to ``COMMIT`` and to the bunch pattern are
+held off: the write handshake is not completed (AWREADY and WREADY stay low)
+until then. Reads are never held off. ``COMMIT.holdoff`` reads 1 in that time.
+
+Each function switches at a fixed crossing:
+
+.. list-table:: Where a commit at crossing ``B`` takes effect
+   :header-rows: 1
+
+   * - Setting
+     - First crossing with the new value
+   * - orbit length
+     - the orbit starting at ``B`` has the new length
+   * - bunch pattern (bank swap)
+     - the empty bit of crossing ``B``
+   * - coarse delay, software mask
+     - aligned crossing ``B``
+   * - pedestal set-up and load
+     - ``d[B]`` (the load happens before ``d[B]``)
+   * - zero-suppression threshold
+     - sample word of crossing ``B``
+   * - saturation code, saturation thresholds, veto (saturation)
+     - samples ``raw[B]``, starts at ``s >= B``
+   * - coefficients and drop
+     - ``y[B-2]`` (its newest sample is ``d[B]``)
+   * - peak threshold
+     - ``peak[B-1]`` (its newest input is ``y[B]``)
+   * - calibration, noise cut
+     - ET of crossing ``B``
+   * - range thresholds, decision table, veto (final)
+     - decision of crossing ``B``
+   * - readout settings
+     - accepts arriving in crossing ``B`` or later
+   * - playback and spy settings
+     - crossing ``B``
+
+Values already in the histories keep the settings they were computed with. So
+around a commit a few crossings mix old and new settings, and the reference model
+reproduces them exactly:
+
+* ``y[B-2]`` and ``y[B-1]`` use the new coefficients on samples ``d[B-4]`` to
+  ``d[B-1]`` taken with the old pedestal, and ``d[B]`` onward with the new.
+* ``peak[B-1]`` applies the new threshold to ``y[B-1]`` and compares it with
+  ``y[B-2]`` and ``y[B]``.
+* The decision of ``B`` uses ``peak[B]`` and ``sat`` flags computed partly under
+  the old settings, and the veto counters carry over.
+* ``satpulse`` and starts near ``B`` use the saturation code in force when each
+  sample was evaluated.
+
+Two commits are at least one orbit apart because the request waits for the
+boundary. A commit that changes the orbit length makes every locked lane see its
+next marker at the old spacing, so lanes fed with the old orbit length report a
+lane error and relock.
+
+Readout
+-------
+
+Pipeline memory
+~~~~~~~~~~~~~~~
+
+The pipeline memory keeps the sample word and the result word of every channel
+for the last 128 crossings, addressed by the free-running index of the
+crossing. The sample word of crossing ``n`` is written at ``T0(n) + c + 24`` and
+the result word at ``T0(n) + c + 79``.
+
+Accepts
+~~~~~~~
+
+An accept (``l1a_strobe`` or an internal test-pulse accept) refers to the
+crossing ``a`` in which it arrives. It is stamped with its event number, ECR
+count, crossing number, index and the active readout settings: window ``W``
+(1 to 7), pre-samples ``P`` (0 to ``W-1``), readout latency ``L`` (16 to 80
+crossings) and zero suppression on or off. These are the values in force after the
+clamping rules of READOUT_CONFIG, and they are the values the event header
+carries. The central crossing is the crossing of index ``index(a) - L``. The samples read are those of crossings
+``central - P`` to ``central - P + W - 1`` and the result word is that of the
+central crossing.
+
+Event numbers count accepts from 0 after reset and after every ECR. Every ECR
+clears the count and increments the ECR count (8 bits, wrapping). When an ECR
+and an accept arrive in the same cycle the ECR acts first, so the accept gets
+event number 0 of the new ECR count. When an external and an internal accept
+arrive in the same cycle, the external one is numbered first. Two accepts in
+one crossing are two events. A BCR in the cycle of an accept does not change the
+crossing of that accept.
+
+Queue, overflow and order
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Accepts wait in an accept queue of 16 entries. An overflow-run FIFO of 4 entries
+keeps, in order with the queue, runs of accepts that found no room: each run
+holds the event number and ECR count of its first accept, a count, and the
+test-pulse flag.
+
+An accept enters the queue when the queue has a free entry and the run FIFO has
+a free entry (so that a later overflow can still follow it in order). Otherwise
+it is counted in the newest run, if that run is the newest item in accept order
+and has the same ECR count and test-pulse flag and its count is below 65535;
+otherwise it starts a new run if the run FIFO has a free entry. When none of
+these is possible the accept is lost: the sticky accept-lost flag is set and the
+next event sent carries the accept-lost flag. Event numbers of lost accepts are
+not reused.
+
+Every queued accept and every counted run accept leaves as exactly one event, in
+accept order. A run accept leaves as an empty event with the overflow flag, its
+own event number and ECR count, and crossing fields zero.
+
+Copy and data loss
+~~~~~~~~~~~~~~~~~~
+
+The copy engine takes the oldest queued accept once the derandomizer has room for
+the whole event and a descriptor slot is free. Before copying it checks that every
+row of the window has been written since reset and will not be overwritten
+before the copy ends. If not, the event is sent as an empty event with the
+data-lost flag and the sticky data-lost flag is set. At the target load and with
+``L`` from 16 to 80 no data is lost.
+
+Event format
+~~~~~~~~~~~~
+
+An event is a two-beat header, the channel records, and a trailer beat, with
+``m_axis_tlast`` on the trailer. Records hold 16-bit halfwords packed four to a
+beat, the first halfword in bits 63:48. The last record beat is padded with zero
+halfwords.
+
+.. list-table:: Header beat 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:56
+     - 0xEB
+   * - 55:48
+     - format version, 0x01
+   * - 47:40
+     - ECR count
+   * - 39:16
+     - event number
+   * - 15:12
+     - zero
+   * - 11:0
+     - crossing number of the accept (zero for an overflow event)
+
+.. list-table:: Header beat 1
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:56
+     - number of channels (60 or 240)
+   * - 55:53
+     - window ``W``
+   * - 52:50
+     - pre-samples ``P``
+   * - 49
+     - zero suppression on
+   * - 48
+     - zero
+   * - 47:40
+     - readout latency ``L``
+   * - 39:32
+     - event flags
+   * - 31:28
+     - zero
+   * - 27:16
+     - index of the central crossing (zero for an empty event)
+   * - 15:0
+     - zero
+
+.. list-table:: Event flags
+   :header-rows: 1
+
+   * - Bit
+     - Meaning
+   * - 0
+     - overflow: the accept found no queue entry
+   * - 1
+     - data lost: the window was not intact
+   * - 2
+     - accept lost: at least one accept was lost since the previous event
+   * - 3
+     - test-pulse event
+   * - 4
+     - zero suppression applied
+   * - 5
+     - empty event (no records)
+
+The records follow in global channel order. A record is the ``W`` sample words of
+crossings ``central - P`` onward, oldest first, then the result word of the
+central crossing. With zero suppression on, only records that pass are sent and
+each starts with a halfword holding the channel number. A channel passes when its
+result word has ``id`` set or any of its ``W`` sample words has the
+above-threshold bit set.
+
+.. list-table:: Trailer
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:56
+     - 0xE0
+   * - 55:48
+     - event flags
+   * - 47:24
+     - event number
+   * - 23:16
+     - zero
+   * - 15:0
+     - beat count of the whole event, header and trailer included
+
+An empty event (overflow or data lost) is header, header and trailer, 3 beats.
+Its header beat 1 carries ``W``, ``P``, ``L`` and zero suppression as stamped.
+
+Stream and busy
+~~~~~~~~~~~~~~~
+
+The stream follows AXI4-Stream: once ``m_axis_tvalid`` is high, data, last and
+valid hold until ``m_axis_tready`` is high. ``busy`` is high when any holds:
+
+* reset, or fewer than 128 crossings written since reset,
+* the derandomizer holds or has reserved at least ``BUSY_CONFIG.level`` beats,
+* the accept queue holds at least ``BUSY_CONFIG.queue`` entries.
+
+``busy`` is advisory. Accepts that arrive while it is high are handled like any
+other.
+
+Test pulses
+-----------
+
+A request (``tp_request`` or ``COMMAND.tp``) arms the sequencer, which then waits
+for phase 0 of crossing ``TP_CONFIG.crossing``. There it asserts ``tp_fire`` for
+one cycle and marks that crossing as a test-pulse crossing. ``TP_CONFIG.delay``
+crossings later, at phase 0, it inserts an internal accept flagged as a
+test-pulse event. It fires ``TP_REPEAT.count`` times (0 counts as 1),
+``TP_REPEAT.spacing`` orbits apart (0 counts as 1). A request while the sequence
+runs is ignored.
+
+Spy, playback and rate meters
+-----------------------------
+
+The spy memory of each slice records, in a ring of 32 crossings, either the sample
+words or the result words of its 15 channels (``SPY_CONFIG.source``). A trigger
+(``COMMAND.spy``, an accept when ``SPY_CONFIG.on_accept`` is set, a test pulse when
+``SPY_CONFIG.on_test_pulse`` is set) stops the ring ``SPY_CONFIG.post`` crossings
+later. Software reads it through ``SPY_ADDR`` and ``SPY_DATA`` and re-arms it
+with ``COMMAND.spy_arm``.
+
+The playback memory of each slice holds up to 32 crossings of 15 sample words,
+loaded through ``PLAYBACK_ADDR`` and ``PLAYBACK_DATA``. When
+``PLAYBACK_CONFIG.enable`` is committed, the aligned word of crossing ``n`` of
+channel ``c`` becomes playback word ``(n mod length, c)``, where ``n`` is the
+crossing number and ``length`` is ``PLAYBACK_CONFIG.length`` (1 to 32). Bits
+13:0 are the raw code and bit 14 the mask.
+
+The rate meter of each channel counts crossings whose tower ET is at or above
+``RATE_CONFIG.threshold``, with a 16-bit saturating counter, over a gate of
+``RATE_CONFIG.gate`` orbits. At the end of every gate the counts are copied to
+the readable bank and the counters restart.
+
+Register map
+------------
+
+Addresses are byte addresses. Unlisted addresses answer SLVERR, as do writes to
+read-only registers and reads of write-only ones, and they change no state.
+Byte strobes are honoured on every writable register. RW1C bits are cleared by
+writing 1. *Shadow* registers take effect at the next commit, *live* ones at
+once.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields (default)
+   * - 0x0000
+     - ID
+     - RO
+     - 31:16 0xEB50, 15:8 ``NUM_SLICES``, 7:0 0x01
+   * - 0x0004
+     - COMMIT
+     - W, R
+     - write 0 request; read 0 pending, 1 holdoff, 2 pattern copy running
+   * - 0x0008
+     - STATUS
+     - RO
+     - 0 synchronized, 1 busy, 2 every lane locked
+   * - 0x000C
+     - STICKY
+     - RW1C
+     - 0 BCR phase error, 1 BCR crossing error, 2 accept overflow, 3 accept
+       lost, 4 data lost; 5 any lane error and 6 any channel error are read-only
+       summaries
+   * - 0x0010
+     - IRQ_ENABLE
+     - RW live
+     - one enable per STICKY bit (0)
+   * - 0x0014
+     - COMMAND
+     - WO
+     - 0 tp, 1 spy, 2 spy_arm, 3 clear every channel and lane flag, 4 clear
+       counters
+   * - 0x0018
+     - ORBIT_COUNT
+     - RO
+     - 23:0
+   * - 0x001C
+     - EVENT_NUMBER
+     - RO
+     - 31:24 ECR count, 23:0 next event number
+   * - 0x0020
+     - OVERFLOW_COUNT
+     - RO
+     - accepts counted in overflow runs
+   * - 0x0024
+     - DATA_LOST_COUNT
+     - RO
+     - events sent with data lost
+   * - 0x0028
+     - EVENT_COUNT
+     - RO
+     - events sent
+   * - 0x0040
+     - ORBIT_LENGTH
+     - RW shadow
+     - 11:0 length minus 1 (3563), values below 31 act as 31
+   * - 0x0044
+     - VETO
+     - RW shadow
+     - 3:0 (2)
+   * - 0x0048
+     - SAT_CODE
+     - RW shadow
+     - 13:0 (16383)
+   * - 0x004C
+     - DECISION_TABLE
+     - RW shadow
+     - 31:0 (0xCCF0F0F0)
+   * - 0x0050
+     - READOUT_CONFIG
+     - RW shadow
+     - 2:0 window (5), 6:4 pre (2), 14:8 latency (40), 16 zero suppression (0)
+   * - 0x0054
+     - BUSY_CONFIG
+     - RW shadow
+     - 15:0 level in beats (three quarters of capacity), 20:16 queue (12)
+   * - 0x0058
+     - TP_CONFIG
+     - RW shadow
+     - 11:0 crossing (0), 23:16 delay (0)
+   * - 0x005C
+     - TP_REPEAT
+     - RW shadow
+     - 15:0 count (0), 31:16 spacing in orbits (0)
+   * - 0x0060
+     - RATE_CONFIG
+     - RW shadow
+     - 9:0 threshold (1), 31:16 gate in orbits (1)
+   * - 0x0064
+     - SPY_CONFIG
+     - RW shadow
+     - 0 source (0 sample), 1 on_accept, 2 on_test_pulse, 15:8 post (16)
+   * - 0x0068
+     - PLAYBACK_CONFIG
+     - RW shadow
+     - 0 enable, 12:8 length minus 1 (0)
+   * - 0x1000 to 0x11FC
+     - BUNCH_PATTERN
+     - RW shadow
+     - word ``w`` bit ``b`` marks crossing ``32w + b`` empty; reads return the
+       shadow bank
+   * - 0x3000 + 4g
+     - RATE
+     - RO
+     - 15:0 count of channel ``g`` in the last gate
+
+READOUT_CONFIG values act as follows: a window of 0 acts as 1, pre-samples
+above ``W - 1`` act as ``W - 1``, and a latency outside 16 to 80 acts as the
+nearest limit. The register reads back what was written.
+
+Channel and lane blocks
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Channel ``c`` of slice ``s`` has a block of 16 words at
+``0x4000 + 0x400*s + 0x40*c``. Slot ``c = 15`` of each slice is its lane
+block. Addresses of slices that the build does not have answer SLVERR.
+
+.. list-table:: Channel block
+   :header-rows: 1
+
+   * - Word
+     - Name
+     - Access
+     - Fields (default)
+   * - 0
+     - ALIGN
+     - RW shadow
+     - 3:0 coarse delay (0), 8 software mask (0)
+   * - 1
+     - PED_CONFIG
+     - RW shadow
+     - 2:0 shift ``k`` (0), 15:8 band (0), 16 enable (0)
+   * - 2
+     - PED_LOAD
+     - RW shadow
+     - 13:0 pedestal to load (0); a write arms a load at the next commit
+   * - 3
+     - PED_VALUE
+     - RO
+     - 13:0 current ``p``
+   * - 4
+     - PED_AVERAGE
+     - RO
+     - 21:0 current ``a``
+   * - 5
+     - COEF01
+     - RW shadow
+     - 9:0 ``a0`` (0), 25:16 ``a1`` (0)
+   * - 6
+     - COEF23
+     - RW shadow
+     - 9:0 ``a2`` (1), 25:16 ``a3`` (0)
+   * - 7
+     - COEF4
+     - RW shadow
+     - 9:0 ``a4`` (0), 19:16 drop (0)
+   * - 8
+     - PEAK_THR
+     - RW shadow
+     - 15:0 (0)
+   * - 9
+     - SAT_THR
+     - RW shadow
+     - 13:0 low (0), 29:16 high (0)
+   * - 10
+     - RANGE_THR
+     - RW shadow
+     - 15:0 mid (0), 31:16 high (0)
+   * - 11
+     - CAL
+     - RW shadow
+     - 15:0 offset (0), 27:16 slope (256)
+   * - 12
+     - NOISE_CUT
+     - RW shadow
+     - 9:0 (0)
+   * - 13
+     - ZS_THR
+     - RW shadow
+     - 13:0 (0)
+   * - 15
+     - CH_STATUS
+     - RW1C live
+     - 0 sticky error (RW1C), 1 software mask active (RO)
+
+.. list-table:: Lane block
+   :header-rows: 1
+
+   * - Word
+     - Name
+     - Access
+     - Fields
+   * - 0
+     - LANE_STATUS
+     - RO
+     - 1:0 state (0 unlocked, 1 check, 2 locked), 7:4 skew
+   * - 1
+     - LANE_ERRORS
+     - RO
+     - 15:0 parity errors, 31:16 marker errors (both saturating)
+   * - 2
+     - LANE_STICKY
+     - RW1C live
+     - 0 lane error
+   * - 4
+     - SPY_ADDR
+     - RW live
+     - 8:0 word address, crossing ``* 16 + c``, incremented by every SPY_DATA read
+   * - 5
+     - SPY_DATA
+     - RO
+     - 15:0 spy word
+   * - 6
+     - PLAYBACK_ADDR
+     - RW live
+     - 8:0 word address, crossing ``* 16 + c``, incremented by every
+       PLAYBACK_DATA write
+   * - 7
+     - PLAYBACK_DATA
+     - WO
+     - 15:0 playback word
+
+Meeting requests
+----------------
+
+.. list-table:: Requests that meet on one resource
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ECR and accept in one cycle
+     - ECR first, the accept is event 0 of the new ECR count
+   * - Two accepts in one crossing
+     - two events with consecutive numbers and the same crossing
+   * - Internal and external accept in one cycle
+     - both queued, external first
+   * - BCR and accept in one cycle
+     - the accept belongs to the crossing of that cycle
+   * - AXI write during the commit hold-off
+     - handshake delayed to the end of the hold-off, then written
+   * - AXI write and read of one address in one cycle
+     - the order is free: the read returns the old or the new value
+   * - Bunch-pattern write during the copy-back or the clear after reset
+     - handshake delayed until the copy ends
+   * - Sticky-flag clear in the cycle of a new error
+     - the flag stays set
+   * - Commit request while a commit is pending
+     - one commit
+   * - Commit that finds the bunch-pattern copy running
+     - waits for the next boundary, pending stays set
+   * - Commit that changes the orbit length
+     - the new length applies from the commit orbit on
+   * - Counter clear in the cycle of an increment
+     - the counter reads 0 afterwards
