@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/eb_crc16_step.v
+rtl/eb_ram_1p.v
+rtl/eb_ram_1r1w.v
