@@ -1,0 +1,114 @@
+# Eyebright-PPR
+
+TOP ?= eb_top
+BUILD ?= build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+
+RTL_FILES := rtl/eb.f
+SIM_RTL_FILES := rtl/eb_sim.f
+
+# shipped builds
+BUILDS := large small
+build_params.large := NUM_SLICES=16
+build_params.small := NUM_SLICES=4
+
+# Until the top exists, lint and elaboration take every module of the file
+# list on its own, with its default parameters.
+TOP_PRESENT := $(wildcard rtl/$(TOP).v)
+RTL_MODULES := $(basename $(notdir $(filter %.v,$(shell cat $(RTL_FILES)))))
+CHECK_UNITS := $(if $(TOP_PRESENT),$(BUILDS),$(RTL_MODULES))
+check_top = $(if $(build_params.$(1)),$(TOP),$(1))
+check_params = $(build_params.$(1))
+
+# The goals given run in order, and each runs its own checks in parallel.
+ifeq ($(MAKELEVEL),0)
+.NOTPARALLEL:
+endif
+SUB_MAKE = $(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
+
+.PHONY: all lint test elab format format-check clean FORCE
+FORCE:
+
+all: lint test elab
+
+include dv/sim.mk
+include tools/tools.mk
+
+# lint
+
+VERILATOR_LINT_FLAGS := --lint-only -Wall --default-language 1364-2005 rtl/lint_waivers.vlt
+SLANG_LINT_FLAGS := --std 1364-2005 -Wextra -Werror -f rtl/lint_waivers.slang
+
+LINT_CHECKS := $(foreach unit,$(CHECK_UNITS),verilator.$(unit) slang.$(unit))
+
+$(BUILD)/lint/verilator.%/result: FORCE
+	@dv/scripts/run_check.sh --name verilator.$* --dir $(@D) -- \
+	  $(VERILATOR) $(VERILATOR_LINT_FLAGS) --top-module $(call check_top,$*) \
+	  $(addprefix -G,$(call check_params,$*)) -f $(SIM_RTL_FILES)
+
+$(BUILD)/lint/slang.%/result: FORCE
+	@dv/scripts/run_check.sh --name slang.$* --dir $(@D) -- \
+	  $(SLANG) $(SLANG_LINT_FLAGS) --top $(call check_top,$*) \
+	  $(addprefix -G ,$(call check_params,$*)) -f $(SIM_RTL_FILES)
+
+.PHONY: lint-run
+lint-run: $(foreach check,$(LINT_CHECKS),$(BUILD)/lint/$(check)/result)
+
+lint:
+ifeq ($(TOP_PRESENT),)
+	@echo "lint: rtl/$(TOP).v is absent, so each module of $(RTL_FILES) is linted on its own"
+endif
+	@rm -rf $(BUILD)/lint
+	@$(SUB_MAKE) lint-run || true
+	@dv/scripts/summarize.sh lint $(BUILD)/lint $(LINT_CHECKS)
+
+# test
+
+test:
+ifneq ($(UNLISTED_KNOWN_FAIL),)
+	$(error KNOWN_FAIL names tests that are not listed: $(UNLISTED_KNOWN_FAIL))
+endif
+	@rm -f $(TEST_RESULTS)
+	@$(SUB_MAKE) test-run || true
+	@dv/scripts/summarize.sh "" $(BUILD)/test $(TESTS)
+
+# elaboration by synthesis
+
+ELAB_CHECKS := $(foreach unit,$(CHECK_UNITS),elab.$(unit))
+
+$(BUILD)/elab/elab.%/result: FORCE
+	@dv/scripts/run_check.sh --name elab.$* --dir $(@D) -- \
+	  $(call elab_command,$(call check_top,$*),$(call check_params,$*),$(RTL_FILES))
+
+.PHONY: elab-run
+elab-run: $(foreach check,$(ELAB_CHECKS),$(BUILD)/elab/$(check)/result)
+
+elab:
+ifeq ($(TOP_PRESENT),)
+	@echo "elab: rtl/$(TOP).v is absent, so each module of $(RTL_FILES) is elaborated on its own"
+endif
+	@rm -rf $(BUILD)/elab
+	@$(SUB_MAKE) elab-run || true
+	@dv/scripts/summarize.sh elab $(BUILD)/elab $(ELAB_CHECKS)
+
+# formatting
+
+FORMAT_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/models/*.v dv/*/*.sv dv/*/*/*.sv)
+
+format:
+	$(VERIBLE_FORMAT) --flagfile=.verible-format --inplace $(FORMAT_SOURCES)
+
+format-check:
+	@status=0; \
+	for file in $(FORMAT_SOURCES); do \
+	  $(VERIBLE_FORMAT) --flagfile=.verible-format --verify $$file > /dev/null 2>&1 || \
+	    { echo "$$file is not formatted"; status=1; }; \
+	done; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# Count the recorded results of a set of checks
+set -u
+
+label=$1
+dir=$2
+shift 2
+
+prefix=""
+if [ -n "$label" ]; then
+  prefix="$label: "
+fi
+
+passed=0
+failed=0
+known=0
+notes=()
+
+# A check without a result has failed, and a known issue is reported without
+# failing the set.
+for name in "$@"; do
+  result="$dir/$name/result"
+  if [ -s "$result" ]; then
+    line=$(head -n 1 "$result")
+  else
+    line="FAIL $name: no result, the run did not finish"
+  fi
+  case "$line" in
+    PASS*) passed=$((passed + 1)) ;;
+    XPASS*) passed=$((passed + 1)); notes+=("$line") ;;
+    KNOWN*) known=$((known + 1)); notes+=("$line") ;;
+    *) failed=$((failed + 1)); notes+=("$line") ;;
+  esac
+done
+
+if [ ${#notes[@]} -gt 0 ]; then
+  echo
+  printf '%s\n' "${notes[@]}"
+fi
+if [ "$known" -gt 0 ]; then
+  echo "${prefix}$known known issue(s) ran and failed as listed"
+fi
+if [ $# -eq 0 ]; then
+  echo "${prefix}nothing to run"
+  failed=1
+fi
+echo "${prefix}$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

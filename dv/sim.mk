@@ -1,0 +1,78 @@
+# Simulation builds and test runs, included by the Makefile
+
+comma := ,
+
+VERILATOR ?= verilator
+SIM_SEED ?= 1
+SIM_TIMEOUT ?= 600
+SIM_BUILD_JOBS ?= 2
+
+# Every test starts from a random register and memory state.
+SIM_FLAGS := --binary --timing --assert -Wall --timescale 1ns/1ps \
+  --x-assign unique --x-initial unique -j $(SIM_BUILD_JOBS)
+SIM_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
+
+# .f files go in with -f, sources as they are
+file_args = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
+
+define sim_build_template
+SIM_BUILDS += $(1)
+build.$(1).top := $(2)
+build.$(1).files := $(3)
+build.$(1).flags := $(4)
+endef
+
+define sim_test_template
+TESTS += $(1)
+test.$(1).build := $(2)
+test.$(1).args := $(3)
+test.$(1).deps := $(4)
+test.$(1).expect := $(5)
+endef
+
+# $(call sim_build,BUILD,TOP,FILES[,FLAGS])
+sim_build = $(eval $(call sim_build_template,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4))))
+
+# $(call sim_test,TEST,BUILD[,PLUSARGS[,PREREQUISITES]])
+sim_test = $(eval $(call sim_test_template,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),))
+
+# $(call sim_test_fails,TEST,BUILD,PLUSARGS,REGEX)
+sim_test_fails = $(eval $(call sim_test_template,$(strip $(1)),$(strip $(2)),$(strip $(3)),,$(strip $(4))))
+
+# $(call unit_test,TEST,TOP,FILES[,PLUSARGS[,PREREQUISITES]])
+unit_test = $(call sim_build,$(1),$(2),$(3))$(call sim_test,$(1),$(1),$(4),$(5))
+
+include dv/tests.mk
+
+KNOWN_FAIL := $(sort $(patsubst KNOWN_FAIL.%,%,$(filter KNOWN_FAIL.%,$(.VARIABLES))))
+UNLISTED_KNOWN_FAIL := $(filter-out $(TESTS),$(KNOWN_FAIL))
+TEST_RESULTS := $(foreach test,$(TESTS),$(BUILD)/test/$(test)/result)
+
+shell_quote = '$(subst ','\'',$(1))'
+
+.SECONDEXPANSION:
+
+# A failed build leaves no build.ok, and every test of it then fails on its own.
+$(BUILD)/sim/%/build.ok: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@if [ -z "$(build.$*.top)" ]; then \
+	  echo "no simulation build is named $*" > $(@D)/build.log; \
+	elif $(VERILATOR) $(SIM_FLAGS) $(build.$*.flags) --Mdir $(@D) -o sim \
+	    --top-module $(build.$*.top) $(call file_args,$(build.$*.files)) > $(@D)/build.log 2>&1; then \
+	  touch $@; \
+	else \
+	  echo "build $* failed, see $(@D)/build.log"; \
+	  grep -E '^%(Error|Warning)' $(@D)/build.log | head -n 10; \
+	fi
+
+$(BUILD)/test/%/result: $(BUILD)/sim/$$(test.$$*.build)/build.ok $$(test.$$*.deps) FORCE
+	@dv/scripts/run_check.sh --name $* --dir $(@D) --pass-line \
+	  --timeout $(or $(test.$*.timeout),$(SIM_TIMEOUT)) \
+	  --needs $(BUILD)/sim/$(test.$*.build)/build.ok \
+	  $(if $(test.$*.expect),--expect-failure $(call shell_quote,$(test.$*.expect))) \
+	  $(if $(KNOWN_FAIL.$*),--known-issue $(call shell_quote,$(KNOWN_FAIL.$*))) \
+	  -- $(BUILD)/sim/$(test.$*.build)/sim $(SIM_PLUSARGS) $(test.$*.args)
+
+.PHONY: test-run
+test-run: $(TEST_RESULTS)

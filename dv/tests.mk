@@ -1,0 +1,24 @@
+# Test list
+#
+# Each build or test is one line:
+#   $(call unit_test,TEST,TOP,FILES[,PLUSARGS[,PREREQUISITES]])  a testbench with a build of its own
+#   $(call sim_build,BUILD,TOP,FILES[,FLAGS])                     a build that several tests share
+#   $(call sim_test,TEST,BUILD[,PLUSARGS[,PREREQUISITES]])        one run of a shared build
+#   $(call sim_test_fails,TEST,BUILD,PLUSARGS,REGEX)              passes only if the run fails with REGEX in its log
+# FILES holds sources and .f lists. Write a comma inside an argument as $(comma).
+# A test that is a known issue still runs, and gets one line with its reason:
+#   KNOWN_FAIL.TEST := reason
+# A run is stopped after $(SIM_TIMEOUT) s unless test.TEST.timeout says otherwise.
+
+CRC16_VECTORS := $(BUILD)/vectors/crc16_step.txt
+
+$(CRC16_VECTORS): dv/scripts/crc16_vectors.py FORCE
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/scripts/crc16_vectors.py --out $@ --frames 4000 --seed $(SIM_SEED)
+
+# shared units
+$(call unit_test, ram_1r1w, eb_ram_1r1w_tb, dv/unit/ram/eb_ram_1r1w_tb.f)
+$(call sim_build, ram_1r1w_collision, eb_ram_1r1w_tb, dv/unit/ram/eb_ram_1r1w_tb.f, -DEB_RAM_PLANT_COLLISION)
+$(call sim_test_fails, ram_1r1w_collision, ram_1r1w_collision, , read and write of word [0-9]+ in one cycle)
+$(call unit_test, ram_1p, eb_ram_1p_tb, dv/unit/ram/eb_ram_1p_tb.f)
+$(call unit_test, crc16_step, eb_crc16_step_tb, dv/unit/crc/eb_crc16_step_tb.f, +vectors=$(CRC16_VECTORS), $(CRC16_VECTORS))
