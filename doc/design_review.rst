@@ -1,0 +1,152 @@
+Design review
+=============
+
+The plan was reviewed before any design work, against the requirements, by
+reviewers who had no part in it. A second review of the plan added cases 15 to
+18. Each row gives the failing case, its severity, the fix that is now in the
+specification, and the test or run that covers it. A test named here that is not
+yet in the suite is listed in the known issues of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Channel 15 sits in tower lane 0 at payload word 9, which leaves at
+       15n+115, while its ET for n+2 arrives at 15n+109. With two gather slots a
+       frame would carry crossing n+2 data.
+     - high
+     - Gather banks by crossing parity and a per-lane frame register loaded at
+       the header cycle (15n+105).
+     - ``frame``, ``smoke``
+   * - R2
+     - A zero-suppression threshold committed while accepted events wait in the
+       derandomizer would filter them with the new threshold.
+     - medium
+     - Each sample word carries an above-threshold bit computed when it is
+       written.
+     - ``readout``, ``random``
+   * - R3
+     - A pattern write during the copy-back after a bank swap is overwritten, a
+       commit during the copy activates a half-copied bank, and a fetch every 32
+       crossings drifts at the 3,564-crossing wrap.
+     - medium
+     - Pattern writes held off during the copy, a commit waits for the next
+       boundary, the word is fetched again at every wrap and realignment.
+     - ``timing``, ``pattern``
+   * - R4
+     - With a skew of 14 a read of the align RAM at +17 meets the write of the
+       next channel in the same word, and the macro returns undefined data.
+     - medium
+     - Read at +20, paid back by calibrating during the wait for ``y[n+1]``.
+       Macro models return X on a collision and the wrapper asserts it never
+       happens.
+     - ``align``, ``skew_sweep``
+   * - R5
+     - A commit at boundary B makes ``y[B-1]`` use new coefficients on old
+       samples, so a model that switches whole crossings disagrees bit for bit.
+     - medium
+     - Each unit switches at the first input word of crossing B, histories keep
+       their settings, and the specification lists the mixed crossings.
+     - ``fir``, ``commit_midpulse``
+   * - R6
+     - A copy stalls half way on a full derandomizer during a long TREADY stall,
+       and its remaining slices copy rows 128 crossings newer.
+     - high
+     - A copy starts only with room for the whole event and a descriptor slot
+       reserved, so nothing stalls it.
+     - ``readout``, ``readout_stall``
+   * - R7
+     - With the queue full an ECR arrives, then an accept. An overflow count on
+       the newest entry numbers it in the old ECR epoch, and a test-pulse
+       accept loses its flag.
+     - high
+     - Overflow runs with first event number, ECR count, count and test-pulse
+       flag, closed at every ECR and flag change.
+     - ``readout``, ``overflow_ecr``
+   * - R8
+     - A parity error at crossing m makes ``peak[m-1]`` fire with part of the
+       energy on an unmasked crossing.
+     - medium
+     - The mask travels with the sample and a crossing is masked when its window
+       holds a masked sample (widened by case 16).
+     - ``parity_window``
+   * - R9
+     - A BCR in the wrong phase moves the phase and cuts a crossing short inside
+       the pipeline.
+     - low
+     - Only the first BCR after reset sets the phase. Later ones set a sticky
+       flag, and a wrong crossing realigns at the boundary.
+     - ``timing``, ``bcr_errors``
+   * - R10
+     - Busy low during reset invites accepts that are ignored, and an accept
+       just after reset reads rows never written.
+     - low
+     - Busy high in reset and until 128 crossings are written, and such a
+       window gives a data-lost event.
+     - ``reset_traffic``, ``readout``
+   * - R11
+     - At 50 times saturation and 50 ns peaking time the first saturated sample
+       comes two crossings early, beyond the reach of a first-or-next rule.
+     - high
+     - The test plan fixes a 40 ns peaking time and measures the saturated
+       target at the tuned phase with ±5 ns jitter, printing the random-phase
+       figure too.
+     - ``efficiency_sat``
+   * - R12
+     - The efficiency figure depends on undefined terms (right crossing, phase
+       and amplitude spectrum).
+     - high
+     - The test plan fixes the definitions before tuning and prints per-bin and
+       log-uniform figures (right crossing changed by case 18).
+     - ``efficiency_unsat``
+   * - R13
+     - A slow copy makes the sixteenth queued accept wait about 85 crossings,
+       and a busy level of half the derandomizer exceeds 1 % of crossings.
+     - medium
+     - Derandomizer words hold a row of four slices (two in the small build), a
+       24-cycle copy, the latency range 16 to 80 in the specification, and a
+       default busy level of three quarters.
+     - ``throughput``, ``readout``
+   * - R14
+     - Per-channel shadow tables held centrally exceed 4,096 bits and become a
+       one-port macro, while a commit must load every slice's channel in one
+       cycle.
+     - medium
+     - Shadow and active copies per slice beside their units, in flip-flops,
+       reached over a configuration bus.
+     - ``commit_all``
+   * - 15
+     - With the run FIFO full, an accept enters the queue behind the newest run
+       and the next overflow extends that run, so one event is duplicated and
+       one lost.
+     - high
+     - An accept enters the queue only while a run entry is free to follow it,
+       otherwise it is counted in the newest run.
+     - ``readout``, ``overflow_ecr``
+   * - 16
+     - A masked sample just outside the filter window changes ``y[n+1]`` or
+       ``d[s-2]`` and ships an unflagged identification one crossing early.
+     - medium
+     - A crossing is masked for identification when any of ``d[n-3]`` to
+       ``d[n+3]`` is masked.
+     - ``satdecide``, ``parity_window``
+   * - 17
+     - A shadow update needing several writes commits half done at a boundary
+       and runs for a whole orbit.
+     - medium
+     - Shadow writes only fill shadows, and an explicit commit request makes
+       everything written before it take effect at the next boundary.
+     - ``regs``, ``commit_all``
+   * - 18
+     - The right crossing taken from the configured filter hides any systematic
+       shift that the coefficients cause.
+     - medium
+     - The right crossing comes from the pulse time alone, a 25 ns window
+       centred on the pulse maximum.
+     - ``efficiency_unsat``, ``efficiency_sat``

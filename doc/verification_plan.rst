@@ -1,0 +1,275 @@
+Eyebright-PPR verification plan
+===============================
+
+The block is verified against one transaction-level reference model, written in C
+from ``interface.rst`` by verifiers who do not read the RTL. A class-based
+SystemVerilog testbench drives the lanes through an ADC and deserializer model,
+drives the strobes, programs the block over AXI4-Lite, takes the readout stream
+with random TREADY, and holds every frame word and every event bit-exact to the
+model. Unit testbenches exist only for the hardest units. The testbench runs in
+Verilator, which also measures line and branch coverage, and in the simulator
+named in ``tools/README.rst``.
+
+Test cases are named below and traced to the requirement identifiers of the next
+section. Following the method of the reference verification plan (space-link
+initiator verification plan, section "Test cases"), every test case is named,
+traced to requirements, reset is applied in each of the first cycles of a
+transaction, and cycle counts are measured as tests.
+
+Requirement identifiers
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Identifier
+     - Requirement
+   * - FN-AL-01
+     - lane lock to the marker, skew window 0 to 14 cycles, lane errors
+   * - FN-AL-02
+     - even parity, channel masking with a sticky flag, clear rule
+   * - FN-AL-03
+     - coarse delay 0 to 15 crossings
+   * - FN-TM-01
+     - phase, crossing, index and orbit counters, BCR rules
+   * - FN-TM-02
+     - bunch-pattern RAM, banks, copy-back, hold-off
+   * - FN-TM-03
+     - test-pulse sequencer
+   * - FN-TM-04
+     - event numbers, ECR, accept ordering
+   * - FN-PD-01
+     - pedestal subtraction and tracker
+   * - FN-FI-01
+     - five-tap filter, drop and clip
+   * - FN-ID-01
+     - peak finder with threshold and tie rule
+   * - FN-ID-02
+     - saturation identification with veto
+   * - FN-ID-03
+     - decision table, conflict resolution, final veto, identification mask
+   * - FN-CA-01
+     - calibration to 10-bit ET
+   * - FN-SU-01
+     - jet elements and crossing total
+   * - FN-FM-01
+     - frame format, CRC, header flags, not-valid frames
+   * - FN-FM-02
+     - fixed latency, all lanes on one crossing
+   * - FN-RO-01
+     - event format, records, zero suppression
+   * - FN-RO-02
+     - one event per accept, in order, none lost
+   * - FN-RO-03
+     - queue full, overflow runs, accept lost
+   * - FN-RO-04
+     - data-lost events
+   * - FN-RO-05
+     - busy
+   * - FN-RG-01
+     - AXI4-Lite access, responses, byte strobes
+   * - FN-RG-02
+     - shadow registers, commit at the orbit boundary, hold-off
+   * - FN-RS-01
+     - reset behaviour at every port, access in the first cycle after reset
+   * - PF-01
+     - latency: ET no later than 8 crossings after its peak sample's input word
+   * - PF-02
+     - readout throughput: no accept lost, busy on under 1 % of crossings
+   * - PF-03
+     - efficiency, unsaturated pulses: at least 99.5 %
+   * - PF-04
+     - efficiency, saturated pulses: at least 99 %
+   * - IV-01
+     - at most one identification per channel inside the veto window
+   * - IV-02
+     - every accept yields exactly one event, in accept order
+   * - IV-03
+     - frame content belongs to the crossing in its header
+
+Test cases
+----------
+
+.. list-table:: Unit tests
+   :header-rows: 1
+
+   * - Test
+     - Content
+     - Requirements
+   * - ``ram_1r1w``, ``ram_1p``
+     - RAM wrappers against their own models, masked writes, both mappings
+     - FN-AL-01, FN-RO-01
+   * - ``ram_collision``
+     - a same-word read and write in one cycle makes the bound assertion fire
+       (expected to fail)
+     - FN-AL-01
+   * - ``crc16``
+     - CRC step against ``binascii.crc_hqx`` vectors
+     - FN-FM-01
+   * - ``fir``
+     - filter against an independent model, every drop, full-range
+       coefficients, clip, masks, commit in mid-pulse
+     - FN-FI-01, FN-RG-02
+   * - ``ped``
+     - subtraction, tracker on empty crossings, load at commit
+     - FN-PD-01
+   * - ``satdecide``
+     - peak, saturation, decision and calibration together, flat top, adjacent
+       pulses, veto windows, saturation after reset
+     - FN-ID-01, FN-ID-02, FN-ID-03, FN-CA-01, IV-01
+   * - ``timing``
+     - BCR rules, accepts and ECR, test pulses, commit and hold-off, bunch
+       pattern
+     - FN-TM-01 to FN-TM-04, FN-RG-02
+   * - ``align``
+     - lock, skew sweep 0 to 14 with the collision assertion, coarse delay,
+       parity masking and clear
+     - FN-AL-01 to FN-AL-03
+   * - ``frame``
+     - sums and frames against an independent model on both builds, distinct
+       energy per channel and crossing
+     - FN-SU-01, FN-FM-01, FN-FM-02, IV-03
+   * - ``regs``
+     - every register's reset value, access and SLVERR, byte strobes, hold-off,
+       reset in mid-access
+     - FN-RG-01, FN-RG-02, FN-RS-01
+   * - ``readout``
+     - every event beat against an independent model, overflow runs with ECR
+       and test pulses, long stalls, windows 1 to 7, zero suppression
+     - FN-RO-01 to FN-RO-05, IV-02
+
+.. list-table:: Top-level tests (both builds unless stated)
+   :header-rows: 1
+
+   * - Test
+     - Content
+     - Requirements
+   * - ``smoke``
+     - configure, commit, BCR, pulses on every lane, every frame word and event
+       checked
+     - FN-FM-01, FN-RO-01
+   * - ``random``
+     - random pulses, settings, skews, parity errors, accepts and TREADY
+     - all FN
+   * - ``reset_first_cycles``
+     - reset asserted in each of the first 20 cycles of an AXI write, an AXI
+       read and an event on the stream; afterwards a write, a read and an event
+       complete normally
+     - FN-RS-01
+   * - ``reset_traffic``
+     - reset in mid-traffic, then an accept and an AXI access in the first
+       cycle after reset
+     - FN-RS-01, FN-RO-04
+   * - ``flat_top``
+     - a flat-topped pulse with two equal filter outputs peaks on the first
+     - FN-ID-01
+   * - ``sat_after_reset``
+     - saturation in the first crossing after reset and at the orbit wrap
+     - FN-ID-02
+   * - ``adjacent``
+     - pulses in adjacent crossings with veto 0 and default veto
+     - FN-ID-03, IV-01
+   * - ``parity_window``
+     - a parity error at each of the seven positions of the identification
+       window, then the unmask after a clear
+     - FN-AL-02, FN-ID-03
+   * - ``write_during_accepts``
+     - a register write landing mid-orbit during an accept burst
+     - FN-RG-02, FN-RO-02
+   * - ``commit_midpulse``
+     - coefficient and pedestal commits in mid-pulse, mixed crossings
+       bit-exact
+     - FN-RG-02
+   * - ``commit_all``
+     - every channel of every slice switches at one boundary
+     - FN-RG-02
+   * - ``bcr_errors``
+     - BCR in the wrong phase and at the wrong crossing
+     - FN-TM-01
+   * - ``skew_sweep``
+     - every skew 0 to 14 on every lane with the collision assertion on
+     - FN-AL-01
+   * - ``pattern``
+     - bunch-pattern write right after a commit, the 3,564-crossing wrap, a
+       realignment
+     - FN-TM-02
+   * - ``readout_stall``
+     - TREADY low for over 128 crossings while accepts continue
+     - FN-RO-03, FN-RO-04, IV-02
+   * - ``overflow_ecr``
+     - queue and run FIFO full with ECRs and test-pulse accepts, every event
+       number right
+     - FN-RO-03, FN-TM-04, IV-02
+   * - ``latency``
+     - measured cycles from the input word of each peak sample to its ET word
+       and to the frame header, every channel, after reset and after
+       reconfiguration
+     - PF-01, FN-FM-02
+   * - ``throughput``
+     - the throughput target run (see below)
+     - PF-02, FN-RO-05
+   * - ``efficiency_unsat``, ``efficiency_sat``
+     - the efficiency target runs (see below)
+     - PF-03, PF-04
+   * - ``cycle_counts``
+     - measured cycles of an AXI write and read, of an empty event and of a full
+       event at 100 % TREADY
+     - FN-RG-01, FN-RO-01
+
+Target definitions
+------------------
+
+These definitions are fixed before any tuning and the targets are reported as
+the requirements state them.
+
+Pulses
+~~~~~~
+
+The pulse is CR-RC² with a peaking time of 40 ns, generated with NumPy at test
+time. Samples are taken every 25 ns, the sample of crossing ``n`` at ``25n`` ns
+plus the sampling phase. The pedestal is 100 counts and white Gaussian noise has
+a sigma of 2.0 counts. The amplitude is the noise-free height of the pulse maximum
+above the pedestal, and saturation is the amplitude at which the maximum reaches
+the saturation code (16383).
+
+Right crossing
+~~~~~~~~~~~~~~
+
+The right crossing of a pulse is taken from the generated pulse time alone: it
+is the crossing ``n`` whose sampling instant lies within 12.5 ns of the pulse
+maximum, that is ``-12.5 ns <= t_max - t_n < 12.5 ns``. The same definition holds
+for every coefficient set. It does not depend on the filter, so a filter that
+shifts pulses by a crossing is scored as wrong.
+
+Efficiency
+~~~~~~~~~~
+
+* Unsaturated (PF-03): isolated pulses with the maximum time uniform over a
+  full crossing (random sampling phase) and amplitudes uniform from 10 sigma to
+  saturation. The figure is the fraction identified in exactly the right
+  crossing. It is also printed per amplitude bin and for a log-uniform spectrum.
+* Saturated (PF-04): amplitudes log-uniform from 1.5 to 50 times saturation, at
+  the tuned sampling phase with a jitter uniform within ±5 ns. The figure at
+  random phase is printed as well.
+* Misses are printed as a list with amplitude, phase, expected and assigned
+  crossing.
+
+Throughput
+~~~~~~~~~~
+
+Window 5, pre-samples 2, zero suppression off, readout latency 80 (the largest
+value of the range). Accepts come at a geometric spacing of mean 40 crossings
+and minimum 3, in a random phase of the crossing, and are never held back by
+busy. TREADY is low in a random 20 % of cycles. The small build runs 100,000
+crossings and the large build 20,000. The test reports the accepts sent and the
+events received (a lost accept fails the test) and the fraction of crossings in
+which busy was high in any cycle, counted from the first crossing after busy
+falls after reset.
+
+Latency
+~~~~~~~
+
+The latency of a pulse is the number of cycles from the nominal arrival of the
+input word of its peak sample to the cycle in which its ET word leaves on the
+tower lane. The target is at most 120 cycles (8 crossings), identical for every
+channel, measured with coarse delays of zero.
