@@ -22,3 +22,14 @@ $(call sim_build, ram_1r1w_collision, eb_ram_1r1w_tb, dv/unit/ram/eb_ram_1r1w_tb
 $(call sim_test_fails, ram_1r1w_collision, ram_1r1w_collision, , read and write of word [0-9]+ in one cycle)
 $(call unit_test, ram_1p, eb_ram_1p_tb, dv/unit/ram/eb_ram_1p_tb.f)
 $(call unit_test, crc16_step, eb_crc16_step_tb, dv/unit/crc/eb_crc16_step_tb.f, +vectors=$(CRC16_VECTORS), $(CRC16_VECTORS))
+
+FIR_STIMULUS := dv/tests/cases/fir_lfilter_stimulus.txt
+FIR_EXPECTED := $(BUILD)/vectors/fir_lfilter_expected.txt
+
+$(FIR_EXPECTED): dv/scripts/fir_vectors.py $(FIR_STIMULUS) FORCE
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/scripts/fir_vectors.py $(FIR_STIMULUS) $@
+
+# slice units
+$(call unit_test, ped, eb_ped_tb, +incdir+rtl dv/unit/ped/eb_ped_tb.f)
+$(call unit_test, fir, eb_fir_tb, +incdir+rtl dv/unit/fir/eb_fir_tb.f, +fir_stimulus=$(FIR_STIMULUS) +fir_expected=$(FIR_EXPECTED), $(FIR_EXPECTED))

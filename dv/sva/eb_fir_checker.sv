@@ -1,0 +1,60 @@
+// Assertions on the ports of eb_fir
+`include "eb_defs.vh"
+
+module eb_fir_checker (
+    input logic                 clk,
+    input logic                 rst_n,
+    // the checker looks at the phase and valid fields only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [`EB_TAG_W-1:0] tag_24,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                 cfg_read,
+    input logic [         31:0] cfg_rdata,
+    input logic [  `EB_Y_W-1:0] fir_y,
+    input logic                 fir_m5
+);
+
+  // the tag chain only ever shows phases 0 to 14 in a valid tag
+  a_phase_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tag_24[`EB_TAG_VALID] |-> (tag_24[`EB_TAG_PHASE] < `EB_PHASES))
+  else $error("eb_fir: valid tag with phase %0d", tag_24[`EB_TAG_PHASE]);
+
+  // Phases follow each other, except that the first BCR after reset may
+  // restart the crossing at phase 0 from any phase.
+  logic [`EB_PHASE_W-1:0] phase_previous;
+  logic                   valid_previous;
+
+  always_ff @(posedge clk) begin
+    phase_previous <= tag_24[`EB_TAG_PHASE];
+    valid_previous <= rst_n && tag_24[`EB_TAG_VALID];
+  end
+
+  wire [`EB_PHASE_W-1:0] phase_following =
+      (phase_previous == `EB_PHASES - 1) ? '0 : phase_previous + 1'b1;
+
+  a_phase_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (tag_24[`EB_TAG_VALID] && valid_previous) |->
+      (tag_24[`EB_TAG_PHASE] == phase_following || tag_24[`EB_TAG_PHASE] == '0))
+  else $error("eb_fir: phase %0d after %0d", tag_24[`EB_TAG_PHASE], phase_previous);
+
+  a_rdata_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(cfg_read) |-> (cfg_rdata == 32'd0))
+  else $error("eb_fir: read data %08h without a read", cfg_rdata);
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({fir_y, fir_m5, cfg_rdata}))
+  else $error("eb_fir: unknown output");
+
+endmodule
+
+bind eb_fir eb_fir_checker u_fir_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .tag_24   (tag_24),
+    .cfg_read (cfg_read),
+    .cfg_rdata(cfg_rdata),
+    .fir_y    (fir_y),
+    .fir_m5   (fir_m5)
+);

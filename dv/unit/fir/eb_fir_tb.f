@@ -1,0 +1,4 @@
+rtl/eb_fir_multiply.v
+rtl/eb_fir.v
+dv/sva/eb_fir_checker.sv
+dv/unit/fir/eb_fir_tb.sv

@@ -1,0 +1,543 @@
+// Unit test of eb_fir against a filter model and the lfilter vectors
+`include "eb_defs.vh"
+
+// Helper functions take int channel numbers and whole register words.
+/* verilator lint_off UNUSEDSIGNAL */
+
+module eb_fir_tb;
+
+  localparam int SLICE = 2;
+  localparam int CHANNELS = 15;
+  localparam int TAPS = 5;
+  localparam int LATENCY = 6;
+  localparam int Y_MAX = 65535;
+  localparam int RANDOM_CROSSINGS = 3000;
+  localparam int RESETS = 3;
+
+  // coefficient words and their defined bits
+  localparam logic [3:0] WORD_COEF01 = 4'd5;
+  localparam logic [3:0] WORD_COEF23 = 4'd6;
+  localparam logic [3:0] WORD_COEF4 = 4'd7;
+  localparam logic [31:0] MASK_COEF01 = 32'h03FF_03FF;
+  localparam logic [31:0] MASK_COEF23 = 32'h03FF_03FF;
+  localparam logic [31:0] MASK_COEF4 = 32'h000F_03FF;
+
+  logic                      clk;
+  logic                      rst_n;
+  logic [     `EB_TAG_W-1:0] tag_24;
+  logic [       `EB_D_W-1:0] ped_d;
+  logic                      ped_mask;
+  logic                      cfg_write;
+  logic                      cfg_read;
+  logic [`EB_CFG_ADDR_W-1:0] cfg_addr;
+  logic [              31:0] cfg_wdata;
+  logic [               3:0] cfg_wstrb;
+  logic [              31:0] cfg_rdata;
+  logic [       `EB_Y_W-1:0] fir_y;
+  logic                      fir_m5;
+
+  eb_fir #(
+      .SLICE(SLICE)
+  ) u_fir (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tag_24   (tag_24),
+      .ped_d    (ped_d),
+      .ped_mask (ped_mask),
+      .cfg_write(cfg_write),
+      .cfg_read (cfg_read),
+      .cfg_addr (cfg_addr),
+      .cfg_wdata(cfg_wdata),
+      .cfg_wstrb(cfg_wstrb),
+      .cfg_rdata(cfg_rdata),
+      .fir_y    (fir_y),
+      .fir_m5   (fir_m5)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // model state: register images, active copies, samples since reset
+  logic [31:0] shadow_image[CHANNELS][3];
+  logic [31:0] active_image[CHANNELS][3];
+  int d_store[CHANNELS][$];
+  bit mask_store[CHANNELS][$];
+
+  // expectations by cycle
+  int cycle;
+  int expect_y[int];
+  bit expect_m5[int];
+  string expect_what[int];
+  bit read_pending;
+  logic [31:0] read_expect;
+  int errors;
+  int checked;
+
+  // coverage of the stimulus
+  int drop_seen[16];
+  int min_coef_used;
+  int max_coef_used;
+  int saturated;
+  int clipped_negative;
+  int masked_outputs;
+  int mid_pulse_commits;
+  int partial_writes;
+  int reads_checked;
+  int vector_checked;
+
+  // pulse generator state per channel
+  int pulse_left[CHANNELS];
+  int pulse_amplitude[CHANNELS];
+  int pulse_shape[TAPS] = '{30, 80, 100, 60, 20};
+
+  function automatic logic [31:0] word_mask(int slot);
+    case (slot)
+      0: return MASK_COEF01;
+      1: return MASK_COEF23;
+      default: return MASK_COEF4;
+    endcase
+  endfunction
+
+  function automatic void model_reset();
+    for (int c = 0; c < CHANNELS; c++) begin
+      shadow_image[c][0] = 32'd0;
+      shadow_image[c][1] = 32'd1;  // a2 = 1
+      shadow_image[c][2] = 32'd0;
+      active_image[c] = shadow_image[c];
+      d_store[c].delete();
+      mask_store[c].delete();
+      pulse_left[c] = 0;
+    end
+    expect_y.delete();
+    expect_m5.delete();
+    expect_what.delete();
+    read_pending = 1'b0;
+  endfunction
+
+  function automatic int coefficient(int c, int tap);
+    logic [31:0] word;
+    logic signed [9:0] field;
+    word  = active_image[c][tap/2];
+    field = (tap % 2 == 0) ? word[9:0] : word[25:16];
+    return int'(field);
+  endfunction
+
+  function automatic int active_drop(int c);
+    return int'(active_image[c][2][19:16]);
+  endfunction
+
+  // y[x-2] from d[x-4..x] with the coefficients in force for crossing x
+  function automatic void model_output(int c, int x, output int y, output bit m5);
+    longint sum;
+    longint shifted;
+    int drop;
+    sum = 0;
+    m5  = 1'b0;
+    for (int tap = 0; tap < TAPS; tap++) begin
+      int source;
+      int a;
+      source = x - tap;
+      if (source < 0) continue;
+      a = coefficient(c, tap);
+      sum += longint'(a) * longint'(d_store[c][source]);
+      m5 |= mask_store[c][source];
+      if (d_store[c][source] != 0 && a == -512) min_coef_used++;
+      if (d_store[c][source] != 0 && a == 511) max_coef_used++;
+    end
+    drop = active_drop(c);
+    shifted = sum >>> drop;
+    if (shifted < 0) begin
+      y = 0;
+      if (sum < 0) clipped_negative++;
+    end else if (shifted > longint'(Y_MAX)) begin
+      y = Y_MAX;
+      saturated++;
+    end else begin
+      y = int'(shifted);
+      if (shifted > 0 && sum != shifted) drop_seen[drop]++;
+      if (shifted > 0 && drop == 0) drop_seen[0]++;
+    end
+    if (m5) masked_outputs++;
+  endfunction
+
+  function automatic logic [`EB_TAG_W-1:0] make_tag(int phase, int crossing, bit commit);
+    logic [`EB_TAG_W-1:0] tag;
+    tag = '0;
+    tag[`EB_TAG_PHASE] = phase[3:0];
+    tag[`EB_TAG_CROSSING] = crossing[11:0];
+    tag[`EB_TAG_INDEX] = crossing[11:0];
+    tag[`EB_TAG_EMPTY] = 1'($urandom_range(0, 1));
+    tag[`EB_TAG_ORBIT_START] = (crossing % 64) == 0;
+    tag[`EB_TAG_COMMIT] = commit;
+    tag[`EB_TAG_TEST_PULSE] = 1'($urandom_range(0, 1));
+    tag[`EB_TAG_SYNC] = 1'b1;
+    tag[`EB_TAG_VALID] = 1'b1;
+    return tag;
+  endfunction
+
+  // next random sample of a channel: noise, pulses, full scale and masks
+  function automatic void next_sample(int c, output int d, output bit mask);
+    int value;
+    value = $urandom_range(0, 60) - 30;
+    if (pulse_left[c] == 0 && $urandom_range(0, 99) < 9) begin
+      case ($urandom_range(
+          0, 9
+      ))
+        0, 1, 2: pulse_amplitude[c] = $urandom_range(20, 400);
+        3, 4, 5, 6: pulse_amplitude[c] = $urandom_range(400, 16383);
+        7: pulse_amplitude[c] = 16383;
+        default: pulse_amplitude[c] = -int'($urandom_range(100, 16383));
+      endcase
+      pulse_left[c] = TAPS;
+    end
+    if (pulse_left[c] > 0) begin
+      value += pulse_amplitude[c] * pulse_shape[TAPS-pulse_left[c]] / 100;
+      pulse_left[c]--;
+    end
+    if ($urandom_range(0, 199) == 0) value = ($urandom_range(0, 1) != 0) ? 16383 : -16384;
+    if (value > 16383) value = 16383;
+    if (value < -16384) value = -16384;
+    mask = ($urandom_range(0, 99) < 3);
+    d = mask && ($urandom_range(0, 3) != 0) ? 0 : value;
+  endfunction
+
+  function automatic int random_coefficient();
+    case ($urandom_range(
+        0, 9
+    ))
+      0: return -512;
+      1: return 511;
+      2: return 0;
+      3: return $urandom_range(0, 2) - 1;
+      4, 5: return $urandom_range(0, 64) - 32;
+      default: return $urandom_range(0, 1023) - 512;
+    endcase
+  endfunction
+
+  // one clock: check what is due in this cycle, then clear the inputs
+  task automatic next_cycle();
+    @(negedge clk);
+    cycle++;
+    if (expect_y.exists(cycle)) begin
+      checked++;
+      if (fir_y !== expect_y[cycle][15:0] || fir_m5 !== expect_m5[cycle]) begin
+        errors++;
+        if (errors <= 20)
+          $display(
+              "ERROR cycle %0d %s: y %0d m5 %0b, expected y %0d m5 %0b",
+              cycle,
+              expect_what[cycle],
+              fir_y,
+              fir_m5,
+              expect_y[cycle],
+              expect_m5[cycle]
+          );
+      end
+      expect_y.delete(cycle);
+      expect_m5.delete(cycle);
+      expect_what.delete(cycle);
+    end
+    if (read_pending) begin
+      reads_checked++;
+      if (cfg_rdata !== read_expect) begin
+        errors++;
+        if (errors <= 20)
+          $display("ERROR cycle %0d: cfg_rdata %08h, expected %08h", cycle, cfg_rdata, read_expect);
+      end
+    end else if (cfg_rdata !== 32'd0) begin
+      errors++;
+      if (errors <= 20)
+        $display("ERROR cycle %0d: cfg_rdata %08h without a read", cycle, cfg_rdata);
+    end
+    read_pending = 1'b0;
+    cfg_write = 1'b0;
+    cfg_read = 1'b0;
+    cfg_addr = '0;
+    cfg_wdata = '0;
+    cfg_wstrb = '0;
+  endtask
+
+  // configuration accesses, driven in the current cycle
+  task automatic config_write(int slice, int slot, logic [3:0] word, logic [31:0] data,
+                              logic [3:0] strobes);
+    cfg_write = 1'b1;
+    cfg_addr  = {slice[3:0], slot[3:0], word};
+    cfg_wdata = data;
+    cfg_wstrb = strobes;
+    if (strobes != 4'hF) partial_writes++;
+    if (slice == SLICE && slot < CHANNELS && word >= WORD_COEF01 && word <= WORD_COEF4) begin
+      int index;
+      index = int'(word) - int'(WORD_COEF01);
+      for (int b = 0; b < 4; b++) if (strobes[b]) shadow_image[slot][index][8*b+:8] = data[8*b+:8];
+      shadow_image[slot][index] &= word_mask(index);
+    end
+  endtask
+
+  task automatic config_read(int slice, int slot, logic [3:0] word);
+    cfg_read = 1'b1;
+    cfg_addr = {slice[3:0], slot[3:0], word};
+    read_pending = 1'b1;
+    read_expect = 32'd0;
+    if (slice == SLICE && slot < CHANNELS && word >= WORD_COEF01 && word <= WORD_COEF4)
+      read_expect = shadow_image[slot][int'(word)-int'(WORD_COEF01)];
+  endtask
+
+  task automatic random_config_write();
+    int slice;
+    int slot;
+    int index;
+    logic [31:0] data;
+    logic [3:0] strobes;
+    slice = ($urandom_range(0, 9) == 0) ? $urandom_range(0, 15) : SLICE;
+    slot = ($urandom_range(0, 9) == 0) ? 15 : $urandom_range(0, CHANNELS - 1);
+    index = $urandom_range(0, 2);
+    data = $urandom();
+    data[9:0] = 10'(random_coefficient());
+    if (index < 2) data[25:16] = 10'(random_coefficient());
+    strobes = ($urandom_range(0, 3) == 0) ? 4'($urandom_range(0, 15)) : 4'hF;
+    if ($urandom_range(0, 19) == 0)
+      config_write(slice, slot, 4'($urandom_range(0, 15)), data, strobes);
+    else config_write(slice, slot, WORD_COEF01 + 4'(index), data, strobes);
+  endtask
+
+  task automatic random_config_read();
+    int slice;
+    int slot;
+    logic [3:0] word;
+    slice = ($urandom_range(0, 9) == 0) ? $urandom_range(0, 15) : SLICE;
+    slot = $urandom_range(0, 15);
+    word = ($urandom_range(0, 4) == 0) ? 4'($urandom_range(0, 15)) :
+        WORD_COEF01 + 4'($urandom_range(0, 2));
+    config_read(slice, slot, word);
+  endtask
+
+  // drive sample (c, x) in the current cycle and record its output
+  task automatic drive_sample(int c, int x, int d, bit mask, bit commit);
+    int y;
+    bit m5;
+    if (commit) begin
+      bit changed;
+      bit busy;
+      changed = active_image[c] != shadow_image[c];
+      active_image[c] = shadow_image[c];
+      busy = 1'b0;
+      for (int back = 1; back < TAPS; back++)
+      if (x - back >= 0 && d_store[c][x-back] != 0) busy = 1'b1;
+      if (changed && busy) mid_pulse_commits++;
+    end
+    d_store[c].push_back(d);
+    mask_store[c].push_back(mask);
+    tag_24   = make_tag(c, x, commit);
+    ped_d    = 15'(d);
+    ped_mask = mask;
+    model_output(c, x, y, m5);
+    expect_y[cycle+LATENCY] = y;
+    expect_m5[cycle+LATENCY] = m5;
+    expect_what[cycle+LATENCY] = $sformatf("channel %0d y[%0d]", c, x - 2);
+  endtask
+
+  // invalid tags as the chain shows them after reset, with junk samples
+  task automatic idle_cycles(int count);
+    repeat (count) begin
+      next_cycle();
+      tag_24   = '0;
+      ped_d    = 15'($urandom());
+      ped_mask = 1'($urandom());
+    end
+  endtask
+
+  task automatic apply_reset(int count);
+    repeat (count) begin
+      next_cycle();
+      rst_n = 1'b0;
+      tag_24 = '0;
+      ped_d = 15'($urandom());
+      ped_mask = 1'($urandom());
+      model_reset();
+    end
+    next_cycle();
+    rst_n = 1'b1;
+  endtask
+
+  // random traffic with writes, reads and commits; a reset may cut it short
+  task automatic random_section(int crossings, int reset_at);
+    int first;
+    int next_commit;
+    first = d_store[0].size();
+    next_commit = first + $urandom_range(2, 6);
+    for (int x = first; x < first + crossings; x++) begin
+      bit commit;
+      commit = (x == next_commit);
+      if (commit) next_commit = x + $urandom_range(2, 12);
+      for (int c = 0; c < CHANNELS; c++) begin
+        int d;
+        bit mask;
+        if ((x - first) * CHANNELS + c == reset_at) return;
+        next_cycle();
+        next_sample(c, d, mask);
+        drive_sample(c, x, d, mask, commit);
+        // shadow writes are held off in a commit crossing, as in the chip
+        // the bus has one address, so a cycle carries a write or a read
+        if (!commit && x + 1 != next_commit && $urandom_range(0, 3) == 0) random_config_write();
+        else if ($urandom_range(0, 3) == 0) random_config_read();
+      end
+    end
+  endtask
+
+  // a pulse on every channel with a commit on its peak
+  task automatic commit_mid_pulse();
+    int base[TAPS] = '{900, 3000, 5000, 2500, 700};
+    for (int c = 0; c < CHANNELS; c++) begin
+      next_cycle();
+      config_write(SLICE, c, WORD_COEF01, {6'd0, 10'(-512), 6'd0, 10'd511}, 4'hF);
+      next_cycle();
+      config_write(SLICE, c, WORD_COEF23, {6'd0, 10'd300, 6'd0, 10'(-7)}, 4'hF);
+      next_cycle();
+      config_write(SLICE, c, WORD_COEF4, {12'd0, 4'(c), 6'd0, 10'd511}, 4'hF);
+    end
+    for (int x = 0; x < 12; x++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        int d;
+        d = (x >= 2 && x < 2 + TAPS) ? base[x-2] + 97 * c : 0;
+        next_cycle();
+        drive_sample(c, x, d, 1'b0, x == 4);
+      end
+    end
+  endtask
+
+  // lfilter vectors: coefficients from the stimulus file, committed at crossing 0
+  task automatic vector_section();
+    string stimulus_path;
+    string expected_path;
+    int stimulus;
+    int expected;
+    int crossings;
+    int values[TAPS+1];
+    int d_row[CHANNELS];
+    int mask_row[CHANNELS];
+    int y_file[CHANNELS];
+    int m5_file[CHANNELS];
+
+    if (!$value$plusargs("fir_stimulus=%s", stimulus_path))
+      stimulus_path = "dv/tests/cases/fir_lfilter_stimulus.txt";
+    if (!$value$plusargs("fir_expected=%s", expected_path))
+      expected_path = "build/fir_lfilter_expected.txt";
+    stimulus = $fopen(stimulus_path, "r");
+    if (stimulus == 0) $fatal(1, "FAIL eb_fir_tb: cannot open %s", stimulus_path);
+    expected = $fopen(expected_path, "r");
+    if (expected == 0)
+      $fatal(1, "FAIL eb_fir_tb: cannot open %s (run dv/scripts/fir_vectors.py)", expected_path);
+    if ($fscanf(stimulus, "%d", crossings) != 1) $fatal(1, "FAIL eb_fir_tb: bad stimulus header");
+
+    for (int c = 0; c < CHANNELS; c++) begin
+      for (int k = 0; k <= TAPS; k++)
+      if ($fscanf(stimulus, "%d", values[k]) != 1) $fatal(1, "FAIL eb_fir_tb: bad coefficients");
+      next_cycle();
+      config_write(SLICE, c, WORD_COEF01, {6'd0, 10'(values[1]), 6'd0, 10'(values[0])}, 4'hF);
+      next_cycle();
+      config_write(SLICE, c, WORD_COEF23, {6'd0, 10'(values[3]), 6'd0, 10'(values[2])}, 4'hF);
+      next_cycle();
+      config_write(SLICE, c, WORD_COEF4, {12'd0, 4'(values[5]), 6'd0, 10'(values[4])}, 4'hF);
+    end
+
+    for (int x = 0; x < crossings; x++) begin
+      for (int c = 0; c < CHANNELS; c++)
+      if ($fscanf(stimulus, "%d %d", d_row[c], mask_row[c]) != 2)
+        $fatal(1, "FAIL eb_fir_tb: stimulus ends at crossing %0d", x);
+      for (int c = 0; c < CHANNELS; c++)
+      if ($fscanf(expected, "%d %d", y_file[c], m5_file[c]) != 2)
+        $fatal(1, "FAIL eb_fir_tb: expected file ends at crossing %0d", x);
+      for (int c = 0; c < CHANNELS; c++) begin
+        next_cycle();
+        drive_sample(c, x, d_row[c], mask_row[c] != 0, x == 0);
+        // the model and the lfilter vectors must agree before the design is compared
+        if (expect_y[cycle+LATENCY] != y_file[c] || expect_m5[cycle+LATENCY] != (m5_file[c] != 0)) begin
+          errors++;
+          if (errors <= 20)
+            $display(
+                "ERROR vector crossing %0d channel %0d: model y %0d m5 %0b, lfilter y %0d m5 %0d",
+                x,
+                c,
+                expect_y[cycle+LATENCY],
+                expect_m5[cycle+LATENCY],
+                y_file[c],
+                m5_file[c]
+            );
+        end
+        vector_checked++;
+      end
+    end
+    $fclose(stimulus);
+    $fclose(expected);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    errors = 0;
+    checked = 0;
+    rst_n = 1'b0;
+    tag_24 = '0;
+    ped_d = '0;
+    ped_mask = 1'b0;
+    cfg_write = 1'b0;
+    cfg_read = 1'b0;
+    cfg_addr = '0;
+    cfg_wdata = '0;
+    cfg_wstrb = '0;
+    model_reset();
+
+    // defaults after reset, then random traffic cut by resets
+    apply_reset(3);
+    idle_cycles(24);
+    random_section(40, -1);
+    for (int r = 0; r < RESETS; r++) begin
+      random_section(RANDOM_CROSSINGS / RESETS, $urandom_range(
+                     0, RANDOM_CROSSINGS / RESETS * CHANNELS - 1));
+      apply_reset($urandom_range(1, 4));
+      idle_cycles($urandom_range(0, 30));
+    end
+    random_section(RANDOM_CROSSINGS, -1);
+
+    apply_reset(2);
+    idle_cycles(24);
+    commit_mid_pulse();
+
+    apply_reset(2);
+    idle_cycles(24);
+    vector_section();
+    idle_cycles(LATENCY + 2);
+
+    if (expect_y.size() != 0) begin
+      errors++;
+      $display("ERROR %0d outputs never checked", expect_y.size());
+    end
+
+    // the stimulus must have reached the corners
+    for (int drop = 0; drop < 16; drop++)
+    if (drop_seen[drop] == 0) begin
+      errors++;
+      $display("ERROR drop %0d never exercised", drop);
+    end
+    if (min_coef_used == 0 || max_coef_used == 0 || saturated == 0 || clipped_negative == 0 ||
+        masked_outputs == 0 || mid_pulse_commits == 0 || partial_writes == 0 || reads_checked == 0) begin
+      errors++;
+      $display("ERROR corner not reached: -512 %0d 511 %0d saturated %0d negative %0d",
+               min_coef_used, max_coef_used, saturated, clipped_negative);
+      $display("      masked %0d mid-pulse commits %0d partial writes %0d reads %0d",
+               masked_outputs, mid_pulse_commits, partial_writes, reads_checked);
+    end
+
+    $display(
+        "eb_fir_tb: %0d outputs checked (%0d against lfilter), %0d reads, %0d saturated, %0d clipped negative, %0d mid-pulse commits",
+        checked, vector_checked, reads_checked, saturated, clipped_negative, mid_pulse_commits);
+    if (errors != 0) $fatal(1, "FAIL eb_fir_tb: %0d errors", errors);
+    $display("PASS eb_fir_tb");
+    $finish;
+  end
+
+endmodule

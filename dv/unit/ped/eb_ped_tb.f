@@ -1,0 +1,2 @@
+rtl/eb_ped.v
+dv/unit/ped/eb_ped_tb.sv
