@@ -7,8 +7,10 @@ SIM_SEED ?= 1
 SIM_TIMEOUT ?= 600
 SIM_BUILD_JOBS ?= 2
 
-# Every test starts from a random register and memory state.
-SIM_FLAGS := --binary --timing --assert -Wall --timescale 1ns/1ps \
+# Every test starts from a random register and memory state. Warnings are
+# printed but do not stop a build: the RTL is held to them by make lint, and
+# testbench code uses blocking assignments in clocked processes on purpose.
+SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
   --x-assign unique --x-initial unique -j $(SIM_BUILD_JOBS)
 SIM_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 

@@ -33,3 +33,6 @@ $(FIR_EXPECTED): dv/scripts/fir_vectors.py $(FIR_STIMULUS) FORCE
 # slice units
 $(call unit_test, ped, eb_ped_tb, +incdir+rtl dv/unit/ped/eb_ped_tb.f)
 $(call unit_test, fir, eb_fir_tb, +incdir+rtl dv/unit/fir/eb_fir_tb.f, +fir_stimulus=$(FIR_STIMULUS) +fir_expected=$(FIR_EXPECTED), $(FIR_EXPECTED))
+$(call unit_test, regs, eb_regs_tb, +incdir+rtl dv/unit/regs/eb_regs_tb.f)
+$(call unit_test, timing, eb_timing_tb, +incdir+rtl dv/unit/timing/eb_timing_tb.f)
+$(call unit_test, align, eb_align_tb, +incdir+rtl dv/unit/align/eb_align_tb.f)

@@ -1,0 +1,152 @@
+// Assertions on eb_timing and its accept FIFO and test-pulse sequencer
+`include "eb_defs.vh"
+
+// The checkers of the timing unit and their binds share this file.
+/* verilator lint_off DECLFILENAME */
+
+module eb_timing_checker (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      bcr_strobe,
+    input logic                      sync,
+    input logic [   `EB_PHASE_W-1:0] phase,
+    input logic [`EB_CROSSING_W-1:0] crossing,
+    input logic [`EB_CROSSING_W-1:0] orbit_last,
+    input logic [   `EB_INDEX_W-1:0] index,
+    input logic                      tp_fire,
+    input logic                      commit_now,
+    input logic                      commit_holdoff,
+    input logic                      pattern_busy
+);
+
+  wire first_bcr = bcr_strobe && !sync;
+
+  // the phase counts 0 to 14 and only the first BCR moves it
+  a_phase_range :
+  assert property (@(posedge clk) disable iff (!rst_n) phase < `EB_PHASES)
+  else $error("eb_timing: phase %0d out of range", phase);
+
+  a_phase_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      first_bcr
+  ) |-> phase == (($past(
+      phase
+  ) == `EB_PHASES - 1) ? 0 : $past(
+      phase
+  ) + 1))
+  else $error("eb_timing: phase stepped from %0d to %0d", $past(phase), phase);
+
+  a_first_bcr_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) first_bcr |=> phase == 0 && crossing == 0)
+  else $error("eb_timing: first BCR did not start crossing 0");
+
+  // crossing inside the orbit, index one step per crossing
+  a_crossing_range :
+  assert property (@(posedge clk) disable iff (!rst_n) crossing <= orbit_last)
+  else $error("eb_timing: crossing %0d past orbit end %0d", crossing, orbit_last);
+
+  a_index_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> index == (phase == 0 ? $past(
+      index
+  ) + 1'b1 : $past(
+      index
+  )))
+  else $error("eb_timing: index step wrong");
+
+  // test pulse only at phase 0 and never twice in a row
+  a_tp_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_fire |-> phase == 0)
+  else $error("eb_timing: tp_fire outside phase 0");
+
+  // commits only when the pattern copy is idle and outside the hold-off
+  a_commit_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_now |-> !pattern_busy && !commit_holdoff)
+  else $error("eb_timing: commit during copy or hold-off");
+
+endmodule
+
+module eb_timing_accept_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] level,
+    input logic       external_accept,
+    input logic       internal_accept
+);
+
+  localparam int DEPTH = 4;
+
+  int level_after;
+  assign level_after = int'(level) - int'(level != 0) + int'(external_accept) + int'(internal_accept);
+
+  a_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(level) <= DEPTH)
+  else $error("eb_timing: accept FIFO overflow, level %0d", level);
+
+  a_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) level_after <= DEPTH)
+  else $error("eb_timing: accept FIFO would overflow");
+
+endmodule
+
+module eb_timing_tp_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        fire,
+    input logic        tp_fire,
+    input logic        armed,
+    input logic [15:0] remaining_now,
+    input logic        to_zero
+);
+
+  // one pulse per sequence step: every pulse uses up one remaining count
+  a_fire_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> armed && remaining_now != 0)
+  else $error("eb_timing: test pulse without a remaining step");
+
+  a_fire_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |=> tp_fire ##1 !tp_fire)
+  else $error("eb_timing: tp_fire not a single pulse");
+
+  // consecutive pulses of a sequence are at least one orbit apart
+  a_fire_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |=> !fire until to_zero)
+  else $error("eb_timing: two test pulses inside one orbit");
+
+endmodule
+
+bind eb_timing eb_timing_checker u_timing_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .bcr_strobe    (bcr_strobe),
+    .sync          (sync_reg),
+    .phase         (phase_reg),
+    .crossing      (crossing_reg),
+    .orbit_last    (orbit_last_reg),
+    .index         (index_reg),
+    .tp_fire       (tp_fire),
+    .commit_now    (commit_now),
+    .commit_holdoff(holdoff_reg),
+    .pattern_busy  (pattern_busy_int)
+);
+
+bind eb_timing_accept eb_timing_accept_checker u_accept_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .level          (level_reg),
+    .external_accept(external_accept),
+    .internal_accept(internal_accept)
+);
+
+bind eb_timing_tp eb_timing_tp_checker u_tp_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fire         (fire),
+    .tp_fire      (tp_fire),
+    .armed        (armed),
+    .remaining_now(remaining_now),
+    .to_zero      (to_zero)
+);
