@@ -1,0 +1,1487 @@
+// Unit test of eb_regs against a register map written from the specification
+`include "eb_defs.vh"
+
+module eb_regs_tb;
+
+  parameter int NUM_SLICES = 16;
+  localparam int CHANNELS = 15 * NUM_SLICES;
+  localparam int ORBIT_CROSSINGS = 40;
+  localparam int CYCLE_LIMIT = 3_000_000;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  // address kinds
+  localparam int KIND_GLOBAL = 0;
+  localparam int KIND_PATTERN = 1;
+  localparam int KIND_RATE = 2;
+  localparam int KIND_CHANNEL = 3;
+  localparam int KIND_NONE = 4;
+
+  typedef struct {
+    bit readable;
+    bit writable;
+    bit held;
+    int kind;
+  } access_t;
+
+  int   errors = 0;
+  int   cycle = 0;
+
+  // clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_LIMIT) $fatal(1, "FAIL eb_regs_tb: timeout");
+  end
+
+  // AXI4-Lite master side
+  logic [             15:0] awaddr = '0;
+  logic                     awvalid = 1'b0;
+  wire                      awready;
+  logic [             31:0] wdata = '0;
+  logic [              3:0] wstrb = '0;
+  logic                     wvalid = 1'b0;
+  wire                      wready;
+  wire  [              1:0] bresp;
+  wire                      bvalid;
+  logic                     bready = 1'b0;
+  logic [             15:0] araddr = '0;
+  logic                     arvalid = 1'b0;
+  wire                      arready;
+  wire  [             31:0] rdata;
+  wire  [              1:0] rresp;
+  wire                      rvalid;
+  logic                     rready = 1'b0;
+
+  // configuration bus and pattern port
+  wire                      cfg_write;
+  wire                      cfg_read;
+  wire  [             11:0] cfg_addr;
+  wire  [             31:0] cfg_wdata;
+  wire  [              3:0] cfg_wstrb;
+  logic [             31:0] cfg_rdata;
+  wire                      bp_req_valid;
+  wire                      bp_req_ready;
+  wire                      bp_req_write;
+  wire  [              6:0] bp_req_addr;
+  wire  [             31:0] bp_req_wdata;
+  wire  [              3:0] bp_req_wstrb;
+  logic                     bp_rsp_valid;
+  logic [             31:0] bp_rsp_rdata;
+
+  // shadow outputs
+  wire  [             11:0] orbit_length;
+  wire  [              3:0] veto;
+  wire  [             13:0] sat_code;
+  wire  [             31:0] decision_table;
+  wire  [              2:0] ro_window;
+  wire  [              2:0] ro_pre;
+  wire  [              6:0] ro_latency;
+  wire                      ro_zs;
+  wire  [             15:0] busy_level;
+  wire  [              4:0] busy_queue;
+  wire  [             11:0] tp_crossing;
+  wire  [              7:0] tp_delay;
+  wire  [             15:0] tp_count;
+  wire  [             15:0] tp_spacing;
+  wire  [              9:0] rate_threshold;
+  wire  [             15:0] rate_gate;
+  wire                      spy_source;
+  wire                      spy_on_accept;
+  wire                      spy_on_test_pulse;
+  wire  [              7:0] spy_post;
+  wire                      playback_enable;
+  wire  [              4:0] playback_length;
+
+  // pulses out
+  wire                      commit_request;
+  wire                      tp_command;
+  wire                      spy_trigger;
+  wire                      spy_arm;
+  wire                      clear_flags;
+  wire                      clear_counters;
+  wire                      irq;
+
+  // status in
+  logic                     synchronized = 1'b0;
+  logic                     busy = 1'b0;
+  logic                     all_lanes_locked = 1'b0;
+  logic                     commit_pending = 1'b0;
+  logic                     commit_holdoff = 1'b0;
+  logic                     pattern_busy = 1'b0;
+  logic                     phase_error = 1'b0;
+  logic                     crossing_error = 1'b0;
+  logic                     overflow = 1'b0;
+  logic                     accept_lost = 1'b0;
+  logic                     data_lost = 1'b0;
+  logic                     event_sent = 1'b0;
+  logic                     any_lane_error = 1'b0;
+  logic                     any_channel_error = 1'b0;
+  logic [             23:0] orbit_count = '0;
+  logic [             23:0] event_number = '0;
+  logic [              7:0] ecr_count = '0;
+
+  // rate meter inputs
+  logic [NUM_SLICES*10-1:0] tower_et;
+  logic [    `EB_TAG_W-1:0] tag_79;
+
+  eb_regs #(
+      .NUM_SLICES(NUM_SLICES)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_awaddr    (awaddr),
+      .s_axil_awvalid   (awvalid),
+      .s_axil_awready   (awready),
+      .s_axil_wdata     (wdata),
+      .s_axil_wstrb     (wstrb),
+      .s_axil_wvalid    (wvalid),
+      .s_axil_wready    (wready),
+      .s_axil_bresp     (bresp),
+      .s_axil_bvalid    (bvalid),
+      .s_axil_bready    (bready),
+      .s_axil_araddr    (araddr),
+      .s_axil_arvalid   (arvalid),
+      .s_axil_arready   (arready),
+      .s_axil_rdata     (rdata),
+      .s_axil_rresp     (rresp),
+      .s_axil_rvalid    (rvalid),
+      .s_axil_rready    (rready),
+      .cfg_write        (cfg_write),
+      .cfg_read         (cfg_read),
+      .cfg_addr         (cfg_addr),
+      .cfg_wdata        (cfg_wdata),
+      .cfg_wstrb        (cfg_wstrb),
+      .cfg_rdata        (cfg_rdata),
+      .orbit_length     (orbit_length),
+      .veto             (veto),
+      .sat_code         (sat_code),
+      .decision_table   (decision_table),
+      .ro_window        (ro_window),
+      .ro_pre           (ro_pre),
+      .ro_latency       (ro_latency),
+      .ro_zs            (ro_zs),
+      .busy_level       (busy_level),
+      .busy_queue       (busy_queue),
+      .tp_crossing      (tp_crossing),
+      .tp_delay         (tp_delay),
+      .tp_count         (tp_count),
+      .tp_spacing       (tp_spacing),
+      .rate_threshold   (rate_threshold),
+      .rate_gate        (rate_gate),
+      .spy_source       (spy_source),
+      .spy_on_accept    (spy_on_accept),
+      .spy_on_test_pulse(spy_on_test_pulse),
+      .spy_post         (spy_post),
+      .playback_enable  (playback_enable),
+      .playback_length  (playback_length),
+      .commit_request   (commit_request),
+      .tp_command       (tp_command),
+      .spy_trigger      (spy_trigger),
+      .spy_arm          (spy_arm),
+      .clear_flags      (clear_flags),
+      .clear_counters   (clear_counters),
+      .bp_req_valid     (bp_req_valid),
+      .bp_req_ready     (bp_req_ready),
+      .bp_req_write     (bp_req_write),
+      .bp_req_addr      (bp_req_addr),
+      .bp_req_wdata     (bp_req_wdata),
+      .bp_req_wstrb     (bp_req_wstrb),
+      .bp_rsp_valid     (bp_rsp_valid),
+      .bp_rsp_rdata     (bp_rsp_rdata),
+      .synchronized     (synchronized),
+      .busy             (busy),
+      .all_lanes_locked (all_lanes_locked),
+      .commit_pending   (commit_pending),
+      .commit_holdoff   (commit_holdoff),
+      .pattern_busy     (pattern_busy),
+      .phase_error      (phase_error),
+      .crossing_error   (crossing_error),
+      .overflow         (overflow),
+      .accept_lost      (accept_lost),
+      .data_lost        (data_lost),
+      .event_sent       (event_sent),
+      .any_lane_error   (any_lane_error),
+      .any_channel_error(any_channel_error),
+      .orbit_count      (orbit_count),
+      .event_number     (event_number),
+      .ecr_count        (ecr_count),
+      .tower_et         (tower_et),
+      .tag_79           (tag_79),
+      .irq              (irq)
+  );
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Register map from the specification
+
+  function automatic access_t classify(logic [15:0] addr);
+    access_t a;
+    int word;
+    int slice;
+    int slot;
+    int channel_word;
+    a = '{readable: 0, writable: 0, held: 0, kind: KIND_NONE};
+    word = int'(addr[15:2]);
+    if (addr < 16'h0080) begin
+      a.kind = KIND_GLOBAL;
+      case (word)
+        0, 2, 6, 7, 8, 9, 10: a.readable = 1;
+        1: begin
+          a.readable = 1;
+          a.writable = 1;
+          a.held = 1;
+        end
+        3, 4: begin
+          a.readable = 1;
+          a.writable = 1;
+        end
+        5: a.writable = 1;
+        default: begin
+          if (word >= 16 && word <= 26) begin
+            a.readable = 1;
+            a.writable = 1;
+            a.held = 1;
+          end
+        end
+      endcase
+      if (!a.readable && !a.writable) a.kind = KIND_NONE;
+    end else if (addr >= 16'h1000 && addr <= 16'h11FF) begin
+      a = '{readable: 1, writable: 1, held: 1, kind: KIND_PATTERN};
+    end else if (int'(addr) >= 'h3000 && int'(addr) < 'h3000 + 4 * CHANNELS) begin
+      a = '{readable: 1, writable: 0, held: 0, kind: KIND_RATE};
+    end else if (int'(addr) >= 'h4000 && int'(addr) < 'h4000 + 'h400 * NUM_SLICES) begin
+      slice = (int'(addr) - 'h4000) / 'h400;
+      slot = ((int'(addr) - 'h4000) % 'h400) / 'h40;
+      channel_word = ((int'(addr) - 'h4000) % 'h40) / 4;
+      a.kind = KIND_CHANNEL;
+      if (slot < 15) begin
+        if (channel_word <= 2 || (channel_word >= 5 && channel_word <= 13)) begin
+          a.readable = 1;
+          a.writable = 1;
+          a.held = 1;
+        end else if (channel_word == 3 || channel_word == 4) begin
+          a.readable = 1;
+        end else if (channel_word == 15) begin
+          a.readable = 1;
+          a.writable = 1;
+        end
+      end else begin
+        case (channel_word)
+          0, 1, 5: a.readable = 1;
+          2, 4, 6: begin
+            a.readable = 1;
+            a.writable = 1;
+          end
+          7: a.writable = 1;
+          default: ;
+        endcase
+      end
+      if (!a.readable && !a.writable) a.kind = KIND_NONE;
+      if (slice >= NUM_SLICES) a.kind = KIND_NONE;
+    end
+    return a;
+  endfunction
+
+  // writable field bits and defaults of the global read-write registers
+  function automatic logic [31:0] global_mask(int word);
+    case (word)
+      4: return 32'h0000_007F;
+      16: return 32'h0000_0FFF;
+      17: return 32'h0000_000F;
+      18: return 32'h0000_3FFF;
+      19: return 32'hFFFF_FFFF;
+      20: return 32'h0001_7F77;
+      21: return 32'h001F_FFFF;
+      22: return 32'h00FF_0FFF;
+      23: return 32'hFFFF_FFFF;
+      24: return 32'hFFFF_03FF;
+      25: return 32'h0000_FF07;
+      26: return 32'h0000_1F01;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] global_default(int word);
+    case (word)
+      16: return 32'd3563;
+      17: return 32'd2;
+      18: return 32'd16383;
+      19: return 32'hCCF0_F0F0;
+      20: return (32'd40 << 8) | (32'd2 << 4) | 32'd5;
+      21: return (32'd12 << 16) | (32'd6144 * NUM_SLICES / 16);
+      24: return (32'd1 << 16) | 32'd1;
+      25: return 32'd16 << 8;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] data,
+                                        logic [3:0] strb);
+    logic [31:0] result;
+    for (int b = 0; b < 4; b++) result[b*8+:8] = strb[b] ? data[b*8+:8] : old_value[b*8+:8];
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Model of the register state, updated at every write handshake
+
+  logic [31:0] model_reg[32];
+  logic [4:0] model_sticky;
+  logic [31:0] model_overflow_count;
+  logic [31:0] model_data_lost_count;
+  logic [31:0] model_event_count;
+  logic model_irq;
+  logic [4:0] model_command;
+  logic model_commit;
+  int write_handshakes = 0;
+  int held_writes_in_holdoff = 0;
+
+  wire write_handshake = awvalid && awready && wvalid && wready;
+
+  typedef logic [31:0] word_array_t[32];
+
+  function automatic word_array_t default_registers();
+    word_array_t r;
+    for (int w = 0; w < 32; w++) r[w] = global_default(w);
+    return r;
+  endfunction
+
+  always @(posedge clk) begin
+    logic [4:0] sticky_clear;
+    logic counters_clear;
+    logic [31:0] next_reg[32];
+    access_t a;
+    int word;
+    if (!rst_n) begin
+      model_reg <= default_registers();
+      model_sticky <= '0;
+      model_overflow_count <= '0;
+      model_data_lost_count <= '0;
+      model_event_count <= '0;
+      model_irq <= 1'b0;
+      model_command <= '0;
+      model_commit <= 1'b0;
+    end else begin
+      // irq is the registered OR of the enabled flags of the cycle before
+      if (irq !== model_irq) fail($sformatf("irq %b, expected %b", irq, model_irq));
+      if ({tp_command, spy_trigger, spy_arm, clear_flags, clear_counters} !==
+          {model_command[0], model_command[1], model_command[2], model_command[3], model_command[4]})
+        fail($sformatf(
+             "command pulses %b, expected %b",
+             {
+               clear_counters, clear_flags, spy_arm, spy_trigger, tp_command
+             },
+             model_command
+             ));
+      if (commit_request !== model_commit)
+        fail($sformatf("commit_request %b, expected %b", commit_request, model_commit));
+
+      sticky_clear = '0;
+      counters_clear = 1'b0;
+      next_reg = model_reg;
+      model_command <= '0;
+      model_commit  <= 1'b0;
+      if (write_handshake) begin
+        write_handshakes++;
+        a = classify(awaddr);
+        word = int'(awaddr[15:2]);
+        if (a.held && commit_holdoff) held_writes_in_holdoff++;
+        if (a.kind == KIND_GLOBAL && a.writable) begin
+          case (word)
+            1: model_commit <= wstrb[0] && wdata[0];
+            3: sticky_clear = wstrb[0] ? wdata[4:0] : 5'd0;
+            5: begin
+              model_command <= wstrb[0] ? wdata[4:0] : 5'd0;
+              counters_clear = wstrb[0] && wdata[4];
+            end
+            default: next_reg[word] = merge(model_reg[word], wdata, wstrb) & global_mask(word);
+          endcase
+        end
+      end
+      model_irq <= |({any_channel_error, any_lane_error, model_sticky} & model_reg[4][6:0]);
+      model_sticky <= (model_sticky & ~sticky_clear) |
+          {data_lost, accept_lost, overflow, crossing_error, phase_error};
+      model_overflow_count <= counters_clear ? 0 : model_overflow_count + overflow;
+      model_data_lost_count <= counters_clear ? 0 : model_data_lost_count + data_lost;
+      model_event_count <= counters_clear ? 0 : model_event_count + event_sent;
+      model_reg <= next_reg;
+    end
+  end
+
+  function automatic logic [31:0] expected_global(int word);
+    case (word)
+      0: return {16'hEB50, 8'(NUM_SLICES), 8'h01};
+      1: return {29'd0, pattern_busy, commit_holdoff, commit_pending};
+      2: return {29'd0, all_lanes_locked, busy, synchronized};
+      3: return {25'd0, any_channel_error, any_lane_error, model_sticky};
+      6: return {8'd0, orbit_count};
+      7: return {ecr_count, event_number};
+      8: return model_overflow_count;
+      9: return model_data_lost_count;
+      10: return model_event_count;
+      default: return model_reg[word];
+    endcase
+  endfunction
+
+  task automatic check_wires();
+    logic [31:0] expected;
+    logic [31:0] seen;
+    for (int word = 16; word <= 26; word++) begin
+      expected = model_reg[word];
+      case (word)
+        16: seen = {20'd0, orbit_length};
+        17: seen = {28'd0, veto};
+        18: seen = {18'd0, sat_code};
+        19: seen = decision_table;
+        20: seen = {15'd0, ro_zs, 1'b0, ro_latency, 1'b0, ro_pre, 1'b0, ro_window};
+        21: seen = {11'd0, busy_queue, busy_level};
+        22: seen = {8'd0, tp_delay, 4'd0, tp_crossing};
+        23: seen = {tp_spacing, tp_count};
+        24: seen = {rate_gate, 6'd0, rate_threshold};
+        25: seen = {16'd0, spy_post, 5'd0, spy_on_test_pulse, spy_on_accept, spy_source};
+        default: seen = {19'd0, playback_length, 7'd0, playback_enable};
+      endcase
+      if (seen !== expected)
+        fail($sformatf(
+             "shadow output of word 0x%02x is 0x%08x, expected 0x%08x", word * 4, seen, expected));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Configuration bus responder: units register their read data, the slice
+  // registers again and the top once more, so data returns 3 cycles later.
+
+  logic [31:0] cfg_store[4096];
+  logic [31:0] cfg_pipe[2];
+  int cfg_writes = 0;
+  int cfg_reads = 0;
+  logic [11:0] cfg_last_addr;
+  logic [31:0] cfg_last_wdata;
+  logic [3:0] cfg_last_wstrb;
+
+  initial begin
+    for (int a = 0; a < 4096; a++) cfg_store[a] = 32'h5A5A_0000 ^ (a * 32'h9E37_79B1);
+    cfg_rdata   = '0;
+    cfg_pipe[0] = '0;
+    cfg_pipe[1] = '0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_pipe[0] <= '0;
+      cfg_pipe[1] <= '0;
+      cfg_rdata   <= '0;
+    end else begin
+      cfg_pipe[0] <= cfg_read ? cfg_store[cfg_addr] : 32'd0;
+      cfg_pipe[1] <= cfg_pipe[0];
+      cfg_rdata   <= cfg_pipe[1];
+      if (cfg_read) cfg_reads++;
+      if (cfg_write) begin
+        cfg_writes++;
+        cfg_last_addr <= cfg_addr;
+        cfg_last_wdata <= cfg_wdata;
+        cfg_last_wstrb <= cfg_wstrb;
+        cfg_store[cfg_addr] <= merge(cfg_store[cfg_addr], cfg_wdata, cfg_wstrb);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Bunch-pattern responder standing in for eb_timing. Ready drops with the
+  // hold-off and whenever the test holds the copy-back.
+
+  logic [31:0] pattern_store[128];
+  logic pattern_copy = 1'b0;
+  logic pattern_ready_random = 1'b1;
+  int pattern_ready_percent = 100;
+  int pattern_requests = 0;
+  int pattern_countdown = 0;
+  logic [31:0] pattern_data;
+
+  assign bp_req_ready = rst_n && !pattern_copy && !commit_holdoff && pattern_ready_random;
+
+  initial begin
+    for (int w = 0; w < 128; w++) pattern_store[w] = $urandom;
+    bp_rsp_valid = 1'b0;
+    bp_rsp_rdata = '0;
+  end
+
+  always @(negedge clk) pattern_ready_random <= ($urandom_range(0, 99) < pattern_ready_percent);
+
+  always @(posedge clk) begin
+    int latency;
+    bp_rsp_valid <= 1'b0;
+    if (!rst_n) begin
+      pattern_countdown <= 0;
+    end else if (bp_req_valid && bp_req_ready) begin
+      pattern_requests++;
+      if (bp_req_write) begin
+        pattern_store[bp_req_addr] <= merge(pattern_store[bp_req_addr], bp_req_wdata, bp_req_wstrb);
+        pattern_data <= 32'd0;
+      end else begin
+        pattern_data <= pattern_store[bp_req_addr];
+      end
+      latency = $urandom_range(0, 3);
+      if (latency == 0) begin
+        bp_rsp_valid <= 1'b1;
+        bp_rsp_rdata <= bp_req_write ? 32'd0 : pattern_store[bp_req_addr];
+      end
+      pattern_countdown <= latency;
+    end else if (pattern_countdown > 0) begin
+      pattern_countdown <= pattern_countdown - 1;
+      if (pattern_countdown == 1) begin
+        bp_rsp_valid <= 1'b1;
+        bp_rsp_rdata <= pattern_data;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Timing tag at offset 79, tower ET and an independent rate-meter count
+
+  int tag_phase = 0;
+  int tag_crossing = 0;
+  logic tag_valid = 1'b0;
+  logic commit_armed = 1'b0;
+  logic commit_crossing = 1'b0;
+  logic jump_request = 1'b0;
+  int jump_phase = 0;
+  int et_low = 0;
+  int et_high = 1023;
+
+  int rate_threshold_active;
+  int rate_gate_active;
+  int rate_orbits;
+  logic rate_gate_end;
+  int rate_gate_ends = 0;
+  int rate_count[];
+  int rate_bank[];
+
+  task automatic rate_model_reset();
+    rate_threshold_active = 1;
+    rate_gate_active = 1;
+    rate_orbits = 0;
+    rate_gate_end = 1'b0;
+    foreach (rate_count[g]) begin
+      rate_count[g] = 0;
+      rate_bank[g]  = 0;
+    end
+  endtask
+
+  initial begin
+    rate_count = new[CHANNELS];
+    rate_bank  = new[CHANNELS];
+    rate_model_reset();
+    tag_79   = '0;
+    tower_et = '0;
+  end
+
+  // one cycle of the rate meter as the specification describes it
+  task automatic rate_model_step(logic [`EB_TAG_W-1:0] tag, logic [NUM_SLICES*10-1:0] et);
+    int   phase;
+    int   gate;
+    logic hit;
+    int   g;
+    if (!tag[`EB_TAG_VALID]) return;
+    phase = int'(tag[`EB_TAG_PHASE]);
+    if (phase == 0) begin
+      if (tag[`EB_TAG_COMMIT]) begin
+        gate = int'(model_reg[24][31:16]);
+        rate_threshold_active = int'(model_reg[24][9:0]);
+        rate_gate_active = (gate == 0) ? 1 : gate;
+      end
+      rate_gate_end = 1'b0;
+      if (tag[`EB_TAG_ORBIT_START]) begin
+        rate_orbits++;
+        if ($test$plusargs("rate_debug"))
+          $display(
+              "orbit start at cycle %0d: orbit %0d of gate %0d",
+              cycle,
+              rate_orbits,
+              rate_gate_active
+          );
+        if (rate_orbits >= rate_gate_active) begin
+          rate_gate_end = 1'b1;
+          rate_orbits   = 0;
+          rate_gate_ends++;
+        end
+      end
+    end
+    if (phase >= 15) return;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      g   = 15 * s + phase;
+      hit = int'(et[s*10+:10]) >= rate_threshold_active;
+      if (rate_gate_end) begin
+        rate_bank[g]  = rate_count[g];
+        rate_count[g] = int'(hit);
+      end else if (hit && rate_count[g] < 65535) begin
+        rate_count[g]++;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    logic [`EB_TAG_W-1:0] next_tag;
+    int next_phase;
+    int next_crossing;
+    if (!rst_n) begin
+      rate_model_reset();
+      tag_phase <= 0;
+      tag_crossing <= 0;
+      commit_crossing <= 1'b0;
+      tag_79 <= '0;
+      tower_et <= '0;
+    end else begin
+      rate_model_step(tag_79, tower_et);
+
+      if (jump_request && tag_phase == jump_phase) begin
+        next_phase = 0;
+        next_crossing = 0;
+        jump_request = 1'b0;
+      end else if (tag_phase == 14) begin
+        next_phase = 0;
+        next_crossing = (tag_crossing + 1) % ORBIT_CROSSINGS;
+      end else begin
+        next_phase = tag_phase + 1;
+        next_crossing = tag_crossing;
+      end
+      next_tag = '0;
+      next_tag[`EB_TAG_PHASE] = next_phase[3:0];
+      next_tag[`EB_TAG_CROSSING] = next_crossing[11:0];
+      next_tag[`EB_TAG_ORBIT_START] = (next_crossing == 0);
+      next_tag[`EB_TAG_COMMIT] = (next_phase == 0) ? ((next_crossing == 0) && commit_armed) : commit_crossing;
+      if (next_phase == 0) begin
+        commit_crossing <= (next_crossing == 0) && commit_armed;
+        if (next_crossing == 0) commit_armed = 1'b0;
+      end
+      tag_phase <= next_phase;
+      tag_crossing <= next_crossing;
+      next_tag[`EB_TAG_VALID] = tag_valid;
+      tag_79 <= next_tag;
+      for (int s = 0; s < NUM_SLICES; s++)
+      tower_et[s*10+:10] <= 10'($urandom_range(et_low, et_high));
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // AXI4-Lite master. Signals change at the falling edge, and the handshakes
+  // are taken from what the rising edge saw.
+
+  logic aw_seen;
+  logic w_seen;
+  logic b_seen;
+  logic ar_seen;
+  logic r_seen;
+  logic [1:0] bresp_seen;
+  logic [1:0] rresp_seen;
+  logic [31:0] rdata_seen;
+  int awready_cycles = 0;
+
+  always @(posedge clk) begin
+    aw_seen <= awvalid && awready;
+    w_seen  <= wvalid && wready;
+    b_seen  <= bvalid && bready;
+    ar_seen <= arvalid && arready;
+    r_seen  <= rvalid && rready;
+    if (bvalid && bready) bresp_seen <= bresp;
+    if (rvalid && rready) begin
+      rresp_seen <= rresp;
+      rdata_seen <= rdata;
+    end
+    if (awready || wready) awready_cycles++;
+  end
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // order 0 sends address and data together, 1 the address first, 2 the data first
+  task automatic axi_write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                           output logic [1:0] resp, input int order = 0, input int gap = 0);
+    int address_delay;
+    int data_delay;
+    int response_delay;
+    int waited;
+    address_delay  = (order == 2) ? gap : 0;
+    data_delay     = (order == 1) ? gap : 0;
+    response_delay = $urandom_range(0, 3);
+    fork
+      begin
+        repeat (address_delay) @(negedge clk);
+        awaddr  = addr;
+        awvalid = 1'b1;
+        do @(negedge clk); while (!aw_seen);
+        awvalid = 1'b0;
+        awaddr  = 16'($urandom);
+      end
+      begin
+        repeat (data_delay) @(negedge clk);
+        wdata  = data;
+        wstrb  = strb;
+        wvalid = 1'b1;
+        do @(negedge clk); while (!w_seen);
+        wvalid = 1'b0;
+        wdata  = $urandom;
+      end
+      begin
+        repeat (response_delay) @(negedge clk);
+        bready = 1'b1;
+        waited = 0;
+        do begin
+          @(negedge clk);
+          waited++;
+          if (waited == 2000) fail($sformatf("write of 0x%04x has no response", addr));
+        end while (!b_seen);
+        bready = 1'b0;
+      end
+    join
+    resp = bresp_seen;
+  endtask
+
+  task automatic axi_read(input logic [15:0] addr, output logic [31:0] data,
+                          output logic [1:0] resp);
+    int response_delay;
+    int waited;
+    response_delay = $urandom_range(0, 3);
+    fork
+      begin
+        araddr  = addr;
+        arvalid = 1'b1;
+        do @(negedge clk); while (!ar_seen);
+        arvalid = 1'b0;
+        araddr  = 16'($urandom);
+      end
+      begin
+        repeat (response_delay) @(negedge clk);
+        rready = 1'b1;
+        waited = 0;
+        do begin
+          @(negedge clk);
+          waited++;
+          if (waited == 2000) fail($sformatf("read of 0x%04x has no response", addr));
+        end while (!r_seen);
+        rready = 1'b0;
+      end
+    join
+    data = rdata_seen;
+    resp = rresp_seen;
+  endtask
+
+  task automatic write_expect(input logic [15:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, input logic [1:0] expected,
+                              input int order = 0, input int gap = 0);
+    logic [1:0] resp;
+    axi_write(addr, data, strb, resp, order, gap);
+    if (resp !== expected)
+      fail($sformatf("write 0x%04x answered %b, expected %b", addr, resp, expected));
+  endtask
+
+  task automatic read_expect(input logic [15:0] addr, input logic [31:0] expected_data,
+                             input logic [1:0] expected);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axi_read(addr, data, resp);
+    if (resp !== expected)
+      fail($sformatf("read 0x%04x answered %b, expected %b", addr, resp, expected));
+    else if (data !== expected_data)
+      fail($sformatf("read 0x%04x gave 0x%08x, expected 0x%08x", addr, data, expected_data));
+  endtask
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    arvalid = 1'b0;
+    bready = 1'b0;
+    rready = 1'b0;
+    commit_holdoff = 1'b0;
+    pattern_copy = 1'b0;
+    tag_valid = 1'b0;
+    wait_cycles(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Tests
+
+  // every global register after reset, and the shadow outputs
+  task automatic test_reset_values();
+    for (int word = 0; word < 32; word++) begin
+      access_t a = classify(16'(word * 4));
+      if (a.readable) read_expect(16'(word * 4), expected_global(word), OKAY);
+      else read_expect(16'(word * 4), 32'd0, SLVERR);
+    end
+    check_wires();
+    if (model_reg[21][15:0] != 16'(384 * NUM_SLICES))
+      fail("busy level default is not three quarters");
+  endtask
+
+  // access types, unmapped addresses, and no side effect of a refused access
+  task automatic test_access_types();
+    int writes_before;
+    int pattern_before;
+    logic [15:0] addr;
+    logic [31:0] data;
+    writes_before    = cfg_writes + cfg_reads;
+    pattern_before   = pattern_requests;
+    // status values seen live
+    synchronized     = 1'b1;
+    all_lanes_locked = 1'b1;
+    orbit_count      = 24'hABCDEF;
+    event_number     = 24'h123456;
+    ecr_count        = 8'h9A;
+    commit_pending   = 1'b1;
+    pattern_busy     = 1'b1;
+    for (int word = 0; word < 32; word++) begin
+      access_t a = classify(16'(word * 4));
+      addr = 16'(word * 4);
+      data = $urandom;
+      if (!a.writable)
+        write_expect(addr, data, 4'hF, SLVERR, $urandom_range(0, 2), $urandom_range(0, 3));
+      if (a.readable) read_expect(addr, expected_global(word), OKAY);
+      else read_expect(addr, 32'd0, SLVERR);
+    end
+    // whole map outside the channel blocks
+    for (int word = 32; word < 'h1000; word += 1 + $urandom_range(0, 6)) begin
+      access_t a;
+      addr = 16'(word * 4);
+      a = classify(addr);
+      if (a.kind == KIND_PATTERN || a.kind == KIND_CHANNEL) continue;
+      if (a.kind == KIND_RATE) begin
+        read_expect(addr, rate_bank[word-'h0C00], OKAY);
+      end else begin
+        read_expect(addr, 32'd0, SLVERR);
+      end
+      write_expect(addr, $urandom, 4'(($urandom_range(0, 15))), SLVERR);
+    end
+    // first and last rate words and just past the last channel
+    read_expect(16'h3000, rate_bank[0], OKAY);
+    read_expect(16'(16'h3000 + 4 * (CHANNELS - 1)), rate_bank[CHANNELS-1], OKAY);
+    read_expect(16'(16'h3000 + 4 * CHANNELS), 32'd0, SLVERR);
+    read_expect(16'h3FFC, 32'd0, SLVERR);
+    for (int word = 'h2000; word < 'h4000; word += 1 + $urandom_range(0, 40)) begin
+      addr = 16'(word * 4);
+      read_expect(addr, 32'd0, SLVERR);
+      write_expect(addr, $urandom, 4'hF, SLVERR);
+    end
+    read_expect(16'hFFFC, 32'd0, SLVERR);
+    write_expect(16'hFFFC, 32'd0, 4'hF, SLVERR);
+    if (cfg_writes + cfg_reads != writes_before)
+      fail("refused access reached the configuration bus");
+    if (pattern_requests != pattern_before) fail("refused access reached the pattern port");
+    for (int word = 0; word < 32; word++) begin
+      access_t a = classify(16'(word * 4));
+      if (a.readable) read_expect(16'(word * 4), expected_global(word), OKAY);
+    end
+    check_wires();
+    synchronized     = 1'b0;
+    all_lanes_locked = 1'b0;
+    commit_pending   = 1'b0;
+    pattern_busy     = 1'b0;
+  endtask
+
+  // read-write registers with random data, strobes and channel order
+  task automatic test_read_write();
+    int words[$] = '{4, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26};
+    for (int round = 0; round < 12; round++) begin
+      foreach (words[i]) begin
+        int word = words[i];
+        logic [3:0] strb = (round < 2) ? 4'hF : 4'($urandom_range(0, 15));
+        write_expect(16'(word * 4), $urandom, strb, OKAY, round % 3, $urandom_range(0, 4));
+        read_expect(16'(word * 4), expected_global(word), OKAY);
+      end
+      check_wires();
+    end
+    // each single strobe on its own
+    foreach (words[i]) begin
+      for (int b = 0; b < 4; b++) begin
+        write_expect(16'(words[i] * 4), 32'hFFFF_FFFF, 4'(1 << b), OKAY);
+        read_expect(16'(words[i] * 4), expected_global(words[i]), OKAY);
+        write_expect(16'(words[i] * 4), 32'h0000_0000, 4'(1 << b), OKAY);
+        read_expect(16'(words[i] * 4), expected_global(words[i]), OKAY);
+      end
+    end
+    write_expect(16'h0010, 32'd0, 4'hF, OKAY);
+    check_wires();
+  endtask
+
+  // address before data, data before address, and a long gap
+  task automatic test_channel_order();
+    for (int gap = 0; gap < 8; gap++) begin
+      for (int order = 0; order < 3; order++) begin
+        write_expect(16'h0044, $urandom, 4'hF, OKAY, order, gap);
+        read_expect(16'h0044, expected_global(17), OKAY);
+      end
+    end
+    write_expect(16'h0048, 32'h1234, 4'h3, OKAY, 1, 40);
+    write_expect(16'h004C, 32'h89AB_CDEF, 4'hF, OKAY, 2, 40);
+    read_expect(16'h0048, expected_global(18), OKAY);
+    read_expect(16'h004C, expected_global(19), OKAY);
+    check_wires();
+  endtask
+
+  // COMMIT and COMMAND pulses, and the COMMIT read-back of eb_timing state
+  task automatic test_commands();
+    for (int i = 0; i < 20; i++) begin
+      write_expect(16'h0014, $urandom, 4'($urandom_range(0, 15)), OKAY);
+      write_expect(16'h0004, $urandom, 4'($urandom_range(0, 15)), OKAY);
+    end
+    write_expect(16'h0014, 32'h1F, 4'h1, OKAY);
+    write_expect(16'h0004, 32'h1, 4'h1, OKAY);
+    for (int i = 0; i < 8; i++) begin
+      {pattern_busy, commit_holdoff, commit_pending} = 3'(i);
+      read_expect(16'h0004, 32'(i), OKAY);
+    end
+    {pattern_busy, commit_holdoff, commit_pending} = 3'd0;
+    read_expect(16'h0014, 32'd0, SLVERR);
+  endtask
+
+  // A pulse or increment lands exactly in the cycle of a STICKY or COMMAND
+  // write handshake when the write of addr is about to be taken.
+  logic collide_enable = 1'b0;
+  logic [15:0] collide_addr;
+
+  always @(negedge clk) begin
+    #1;
+    if (collide_enable && awvalid && wvalid && awready && awaddr == collide_addr) begin
+      {data_lost, accept_lost, overflow, crossing_error, phase_error} = 5'h1F;
+      event_sent = 1'b1;
+    end else if (collide_enable) begin
+      {data_lost, accept_lost, overflow, crossing_error, phase_error} = 5'h00;
+      event_sent = 1'b0;
+    end
+  end
+
+  task automatic pulse_inputs(logic [4:0] sticky_bits, int count);
+    for (int i = 0; i < count; i++) begin
+      {data_lost, accept_lost, overflow, crossing_error, phase_error} = sticky_bits;
+      event_sent = sticky_bits[0];
+      @(negedge clk);
+      {data_lost, accept_lost, overflow, crossing_error, phase_error} = 5'h00;
+      event_sent = 1'b0;
+      wait_cycles($urandom_range(0, 2));
+    end
+  endtask
+
+  task automatic test_sticky_and_counters();
+    // each flag alone, with and without its interrupt enable
+    for (int b = 0; b < 5; b++) begin
+      pulse_inputs(5'(1 << b), 1);
+      wait_cycles(2);
+      read_expect(16'h000C, expected_global(3), OKAY);
+      write_expect(16'h0010, 32'(1 << b), 4'h1, OKAY);
+      wait_cycles(3);
+      if (irq !== 1'b1) fail($sformatf("irq low with sticky bit %0d enabled", b));
+      write_expect(16'h000C, 32'(1 << b), 4'h0, OKAY);
+      read_expect(16'h000C, expected_global(3), OKAY);
+      write_expect(16'h000C, 32'(1 << b), 4'h1, OKAY);
+      read_expect(16'h000C, expected_global(3), OKAY);
+      wait_cycles(3);
+      if (irq !== 1'b0) fail($sformatf("irq high after clearing sticky bit %0d", b));
+    end
+    // level summaries are read-only and raise irq while enabled
+    write_expect(16'h0010, 32'h7F, 4'h1, OKAY);
+    any_lane_error = 1'b1;
+    wait_cycles(2);
+    read_expect(16'h000C, expected_global(3), OKAY);
+    write_expect(16'h000C, 32'h7F, 4'hF, OKAY);
+    read_expect(16'h000C, 32'h20, OKAY);
+    any_lane_error = 1'b0;
+    any_channel_error = 1'b1;
+    wait_cycles(2);
+    read_expect(16'h000C, 32'h40, OKAY);
+    any_channel_error = 1'b0;
+    wait_cycles(2);
+
+    // counters, from a clear
+    write_expect(16'h0014, 32'h10, 4'h1, OKAY);
+    read_expect(16'h0028, 32'd0, OKAY);
+    pulse_inputs(5'b10100, 7);
+    pulse_inputs(5'b00001, 5);
+    pulse_inputs(5'b10101, 3);
+    read_expect(16'h0020, expected_global(8), OKAY);
+    read_expect(16'h0024, expected_global(9), OKAY);
+    read_expect(16'h0028, expected_global(10), OKAY);
+    if (model_overflow_count != 10 || model_data_lost_count != 10 || model_event_count != 8)
+      fail("counter model out of step with the pulses sent");
+
+    // a clear in the cycle of a new pulse leaves the flag set
+    collide_addr   = 16'h000C;
+    collide_enable = 1'b1;
+    write_expect(16'h000C, 32'h1F, 4'h1, OKAY);
+    collide_enable = 1'b0;
+    wait_cycles(2);
+    read_expect(16'h000C, 32'h1F, OKAY);
+    write_expect(16'h000C, 32'h1F, 4'h1, OKAY);
+    read_expect(16'h000C, 32'h00, OKAY);
+
+    // a counter clear in the cycle of an increment leaves zero
+    collide_addr   = 16'h0014;
+    collide_enable = 1'b1;
+    write_expect(16'h0014, 32'h10, 4'h1, OKAY);
+    collide_enable = 1'b0;
+    wait_cycles(2);
+    read_expect(16'h0020, 32'd0, OKAY);
+    read_expect(16'h0024, 32'd0, OKAY);
+    read_expect(16'h0028, 32'd0, OKAY);
+    read_expect(16'h000C, expected_global(3), OKAY);
+    write_expect(16'h000C, 32'h1F, 4'h1, OKAY);
+    write_expect(16'h0010, 32'h00, 4'h1, OKAY);
+    wait_cycles(2);
+  endtask
+
+  // held writes wait for the end of the hold-off, live ones do not
+  task automatic test_holdoff();
+    logic [15:0] held_addresses[$];
+    logic [15:0] live_addresses[$];
+    int start;
+    int channel_base;
+    channel_base = 'h4000 + 'h400 * (NUM_SLICES - 1) + 'h40 * 3;
+    held_addresses = '{
+        16'h0004,
+        16'h0040,
+        16'h0044,
+        16'h0048,
+        16'h004C,
+        16'h0050,
+        16'h0054,
+        16'h0058,
+        16'h005C,
+        16'h0060,
+        16'h0064,
+        16'h0068,
+        16'h1000,
+        16'h11FC
+    };
+    for (int w = 0; w <= 13; w++)
+      if (w != 3 && w != 4) held_addresses.push_back(16'(channel_base + 4 * w));
+    live_addresses = '{16'h000C, 16'h0010, 16'h0014};
+    live_addresses.push_back(16'(channel_base + 4 * 15));
+    live_addresses.push_back(16'('h4000 + 'h3C0 + 4 * 2));
+    live_addresses.push_back(16'('h4000 + 'h3C0 + 4 * 4));
+    live_addresses.push_back(16'('h4000 + 'h3C0 + 4 * 6));
+    live_addresses.push_back(16'('h4000 + 'h3C0 + 4 * 7));
+
+    foreach (held_addresses[i]) begin
+      logic [15:0] addr = held_addresses[i];
+      logic [31:0] data = (addr == 16'h0004) ? 32'h0 : $urandom;
+      int cfg_before = cfg_writes;
+      int pattern_before = pattern_requests;
+      int hold = 20 + $urandom_range(0, 30);
+      int held_seen = held_writes_in_holdoff;
+      @(negedge clk);
+      commit_holdoff = 1'b1;
+      start = cycle;
+      fork
+        write_expect(addr, data, 4'hF, OKAY, $urandom_range(0, 2), $urandom_range(0, 3));
+        begin
+          wait_cycles(hold);
+          if (held_writes_in_holdoff != held_seen)
+            fail($sformatf("held write 0x%04x taken during the hold-off", addr));
+          if (cfg_writes != cfg_before || pattern_requests != pattern_before)
+            fail($sformatf("held write 0x%04x left the block during the hold-off", addr));
+          // reads go on during the hold-off
+          if (addr < 16'h0080) read_expect(addr, expected_global(int'(addr[15:2])), OKAY);
+          commit_holdoff = 1'b0;
+        end
+      join
+      if (cycle - start < hold) fail($sformatf("held write 0x%04x finished early", addr));
+      if (addr < 16'h0080) read_expect(addr, expected_global(int'(addr[15:2])), OKAY);
+      else if (addr >= 16'h4000 && cfg_last_wdata !== data)
+        fail("held channel write lost its data");
+    end
+    check_wires();
+
+    commit_holdoff = 1'b1;
+    foreach (live_addresses[i]) begin
+      start = cycle;
+      write_expect(live_addresses[i], (live_addresses[i] < 16'h0080) ? 32'h0 : $urandom, 4'hF,
+                   OKAY);
+      if (cycle - start > 12) fail($sformatf("live write 0x%04x was held", live_addresses[i]));
+    end
+    commit_holdoff = 1'b0;
+    if (held_writes_in_holdoff != 0) fail("a held write was taken during the hold-off");
+  endtask
+
+  // a read and a write in the same cycle, on other and on the same address
+  task automatic test_read_with_write();
+    logic [31:0] old_value;
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    for (int i = 0; i < 20; i++) begin
+      logic [15:0] write_addr = 16'(4 * (16 + $urandom_range(0, 10)));
+      logic [15:0] read_addr = (i % 2 == 1) ? write_addr : 16'(4 * (16 + $urandom_range(0, 10)));
+      old_value = expected_global(int'(read_addr[15:2]));
+      fork
+        write_expect(write_addr, $urandom, 4'hF, OKAY);
+        axi_read(read_addr, data, resp);
+      join
+      if (resp !== OKAY) fail("read beside a write refused");
+      if (read_addr != write_addr && data !== old_value)
+        fail($sformatf("read 0x%04x beside a write gave 0x%08x", read_addr, data));
+      if (read_addr == write_addr && data !== old_value && data !== expected_global(
+              int'(read_addr[15:2])
+          ))
+        fail($sformatf("read 0x%04x during its write gave 0x%08x", read_addr, data));
+    end
+    check_wires();
+  endtask
+
+  // every word of the channel and lane blocks through the 3-cycle responder
+  task automatic test_channel_blocks();
+    logic [31:0] expected_store[int];
+    for (int s = 0; s < 16; s++) begin
+      for (int slot = 0; slot < 16; slot++) begin
+        for (int w = 0; w < 16; w++) begin
+          logic [15:0] addr = 16'('h4000 + 'h400 * s + 16'h40 * slot + 4 * w);
+          logic [11:0] bus = {4'(s), 4'(slot), 4'(w)};
+          access_t a = classify(addr);
+          int writes_before = cfg_writes;
+          int reads_before = cfg_reads;
+          logic [31:0] data = $urandom;
+          logic [3:0] strb = 4'($urandom_range(0, 15));
+          if (a.readable && a.kind == KIND_CHANNEL) read_expect(addr, cfg_store[bus], OKAY);
+          else read_expect(addr, 32'd0, SLVERR);
+          if (a.writable && a.kind == KIND_CHANNEL) begin
+            logic [31:0] merged = merge(cfg_store[bus], data, strb);
+            write_expect(addr, data, strb, OKAY, $urandom_range(0, 2), $urandom_range(0, 2));
+            if (cfg_writes != writes_before + 1)
+              fail($sformatf("write 0x%04x made %0d bus writes", addr, cfg_writes - writes_before));
+            else if (cfg_last_addr !== bus || cfg_last_wdata !== data || cfg_last_wstrb !== strb)
+              fail($sformatf(
+                   "write 0x%04x went out as %03x %08x %x",
+                   addr,
+                   cfg_last_addr,
+                   cfg_last_wdata,
+                   cfg_last_wstrb
+                   ));
+            if (a.readable) read_expect(addr, merged, OKAY);
+          end else begin
+            write_expect(addr, data, strb, SLVERR);
+            if (cfg_writes != writes_before)
+              fail($sformatf("refused write 0x%04x reached the bus", addr));
+          end
+          if (!(a.readable && a.kind == KIND_CHANNEL) && cfg_reads != reads_before)
+            fail($sformatf("refused read 0x%04x reached the bus", addr));
+        end
+      end
+    end
+    // channel reads racing channel writes for the bus
+    for (int i = 0; i < 40; i++) begin
+      logic [15:0] write_addr = 16'('h4000 + 'h400 * $urandom_range(
+          0, NUM_SLICES - 1
+      ) + 16'h40 * $urandom_range(
+          0, 14
+      ) + 4 * $urandom_range(
+          5, 13
+      ));
+      logic [15:0] read_addr = 16'('h4000 + 'h400 * $urandom_range(
+          0, NUM_SLICES - 1
+      ) + 16'h40 * $urandom_range(
+          0, 14
+      ) + 4 * $urandom_range(
+          0, 4
+      ));
+      logic [11:0] read_bus = {read_addr[13:10], read_addr[9:6], read_addr[5:2]};
+      logic [31:0] expected = cfg_store[read_bus];
+      logic [31:0] data;
+      logic [1:0] resp;
+      if (write_addr[13:2] == read_addr[13:2]) continue;
+      fork
+        write_expect(write_addr, $urandom, 4'hF, OKAY);
+        axi_read(read_addr, data, resp);
+      join
+      if (resp !== OKAY || data !== expected)
+        fail($sformatf(
+             "read 0x%04x beside a channel write gave %b 0x%08x, expected 0x%08x",
+             read_addr,
+             resp,
+             data,
+             expected
+             ));
+    end
+  endtask
+
+  // bunch-pattern words, with ready low for random and for long stretches
+  task automatic test_pattern();
+    logic [31:0] expected[128];
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    foreach (expected[w]) expected[w] = pattern_store[w];
+    pattern_ready_percent = 40;
+    for (int i = 0; i < 200; i++) begin
+      int w = $urandom_range(0, 127);
+      logic [31:0] value = $urandom;
+      logic [3:0] strb = 4'($urandom_range(0, 15));
+      if ($urandom_range(0, 1) == 1) begin
+        write_expect(16'(16'h1000 + 4 * w), value, strb, OKAY, $urandom_range(0, 2), $urandom_range(
+                     0, 3));
+        expected[w] = merge(expected[w], value, strb);
+      end else begin
+        read_expect(16'(16'h1000 + 4 * w), expected[w], OKAY);
+      end
+    end
+    pattern_ready_percent = 100;
+
+    // a write and a read waiting through a copy-back
+    @(negedge clk);
+    pattern_copy = 1'b1;
+    fork
+      begin
+        int start = cycle;
+        write_expect(16'h1010, 32'hCAFE_F00D, 4'hF, OKAY);
+        expected[4] = 32'hCAFE_F00D;
+        if (cycle - start < 60) fail("pattern write finished during the copy-back");
+      end
+      begin
+        int start = cycle;
+        read_expect(16'h1020, expected[8], OKAY);
+        if (cycle - start < 60) fail("pattern read finished during the copy-back");
+      end
+      begin
+        wait_cycles(60);
+        if (awready_cycles_during_copy() != 0) fail("write ready during the copy-back");
+        pattern_copy = 1'b0;
+      end
+    join
+    for (int w = 0; w < 128; w++) read_expect(16'(16'h1000 + 4 * w), expected[w], OKAY);
+    // a pattern read and write at once contend for the port
+    for (int i = 0; i < 20; i++) begin
+      int rw = $urandom_range(0, 127);
+      int ww = (rw + 1 + $urandom_range(0, 125)) % 128;
+      logic [31:0] value = $urandom;
+      logic [31:0] expected_read = expected[rw];
+      fork
+        write_expect(16'(16'h1000 + 4 * ww), value, 4'hF, OKAY);
+        axi_read(16'(16'h1000 + 4 * rw), data, resp);
+      join
+      expected[ww] = value;
+      if (resp !== OKAY || data !== expected_read)
+        fail($sformatf("pattern read %0d beside a write", rw));
+    end
+  endtask
+
+  int copy_ready_count = 0;
+  always @(posedge clk) if (pattern_copy && (awready || wready)) copy_ready_count++;
+  function automatic int awready_cycles_during_copy();
+    return copy_ready_count;
+  endfunction
+
+  // reset in each of the first cycles of a write and a read, then an access
+  // in the first cycle after reset
+  task automatic test_reset_in_transfer();
+    for (int k = 0; k < 10; k++) begin
+      logic [15:0] channel_addr = 16'('h4000 + 'h400 * (k % NUM_SLICES) + 4 * 5);
+      // a VETO write and a channel read start together
+      write_expect(16'h0044, 32'h7, 4'hF, OKAY);
+      @(negedge clk);
+      awaddr = (k % 2 == 1) ? 16'h0044 : channel_addr;
+      wdata = 32'hD;
+      wstrb = 4'hF;
+      awvalid = 1'b1;
+      wvalid = 1'b1;
+      bready = (k >= 5);
+      araddr = (k % 2 == 1) ? channel_addr : 16'h1000;
+      arvalid = 1'b1;
+      rready = (k >= 5);
+      commit_holdoff = (k == 9);
+      for (int c = 0; c < k; c++) begin
+        @(negedge clk);
+        if (aw_seen) awvalid = 1'b0;
+        if (w_seen) wvalid = 1'b0;
+        if (ar_seen) arvalid = 1'b0;
+      end
+      apply_reset(1 + k % 3);
+      // first cycle after reset: a read and a write are presented at once
+      araddr  = 16'h0044;
+      arvalid = 1'b1;
+      awaddr  = 16'h0048;
+      wdata   = 32'(k);
+      wstrb   = 4'hF;
+      awvalid = 1'b1;
+      wvalid  = 1'b1;
+      bready  = 1'b1;
+      rready  = 1'b1;
+      @(negedge clk);
+      if (!ar_seen) fail("read address not taken in the first cycle after reset");
+      arvalid = 1'b0;
+      while (!r_seen) @(negedge clk);
+      rready = 1'b0;
+      if (rresp_seen !== OKAY || rdata_seen !== 32'd2)
+        fail($sformatf("first read after reset gave %b 0x%08x", rresp_seen, rdata_seen));
+      while (!aw_seen) @(negedge clk);
+      awvalid = 1'b0;
+      wvalid  = 1'b0;
+      while (!b_seen) @(negedge clk);
+      bready = 1'b0;
+      if (bresp_seen !== OKAY) fail("first write after reset refused");
+      read_expect(16'h0048, 32'(k), OKAY);
+      read_expect(16'h0044, 32'd2, OKAY);
+      read_expect(channel_addr, cfg_store[{channel_addr[13:10], channel_addr[9:6], channel_addr[5:2]
+                  }], OKAY);
+      wait_cycles(4);
+      if (bvalid || rvalid) fail("response left over from before the reset");
+    end
+    check_wires();
+  endtask
+
+  // rate meters against the model, read after gate ends
+  task automatic wait_gate_end(int limit = 20_000);
+    int ends = rate_gate_ends;
+    int waited = 0;
+    while (rate_gate_ends == ends) begin
+      @(negedge clk);
+      waited++;
+      if (waited > limit) begin
+        fail("no gate end");
+        return;
+      end
+    end
+    wait_cycles(24);
+  endtask
+
+  task automatic check_rates(int count, bit slot_zero = 0);
+    int ends = rate_gate_ends;
+    int start = cycle;
+    int snapshot[];
+    int channels[$];
+    snapshot = rate_bank;
+    if (count >= CHANNELS) for (int g = 0; g < CHANNELS; g++) channels.push_back(g);
+    else begin
+      channels = '{0, CHANNELS - 1};
+      for (int i = 0; i < count; i++) channels.push_back($urandom_range(0, CHANNELS - 1));
+      if (slot_zero) for (int s = 0; s < NUM_SLICES; s++) channels.push_back(15 * s);
+    end
+    foreach (channels[i]) read_expect(16'(16'h3000 + 4 * channels[i]), snapshot[channels[i]], OKAY);
+    if (rate_gate_ends != ends)
+      fail($sformatf(
+           "rate read of %0d channels from cycle %0d spanned a gate end; the check is not valid",
+           channels.size(),
+           start
+           ));
+  endtask
+
+  task automatic rate_commit(logic [31:0] config_word);
+    write_expect(16'h0060, config_word, 4'hF, OKAY);
+    @(negedge clk);
+    commit_armed = 1'b1;
+    while (commit_armed) @(negedge clk);
+  endtask
+
+  task automatic test_rate_meters();
+    int nonzero;
+    tag_valid = 1'b1;
+    // defaults: threshold 1, gate 1 orbit
+    et_low = 0;
+    et_high = 3;
+    wait_gate_end();
+    wait_gate_end();
+    check_rates(20);
+    // threshold 500 around the edge, gate 3 orbits
+    et_low  = 490;
+    et_high = 510;
+    rate_commit({16'd3, 6'd0, 10'd500});
+    wait_gate_end();
+    wait_gate_end();
+    check_rates(40);
+    // gate 0 acts as 1
+    rate_commit({16'd0, 6'd0, 10'd500});
+    wait_gate_end();
+    check_rates(20);
+    // a shadow write without a commit changes nothing
+    write_expect(16'h0060, {16'd2, 6'd0, 10'd1000}, 4'hF, OKAY);
+    wait_gate_end();
+    check_rates(20);
+    // crossings cut short, one of them straight after phase 0
+    rate_commit({16'd2, 6'd0, 10'd495});
+    for (int p = 0; p < 15; p += 7) begin
+      @(negedge clk);
+      jump_phase   = p;
+      jump_request = 1'b1;
+      while (jump_request) @(negedge clk);
+      wait_gate_end();
+      check_rates(20, 1);
+      wait_gate_end();
+      check_rates(20, 1);
+    end
+    // every channel once, with a gate long enough for all the reads
+    rate_commit({16'd16, 6'd0, 10'd505});
+    wait_gate_end();
+    check_rates(CHANNELS);
+    nonzero = 0;
+    foreach (rate_bank[g]) if (rate_bank[g] != 0) nonzero++;
+    if (nonzero < CHANNELS / 2) fail("rate test saw too few counts to mean anything");
+    // invalid tags are not counted, and their orbit starts end no gate
+    tag_valid = 1'b0;
+    wait_cycles(4 * ORBIT_CROSSINGS * 15);
+    tag_valid = 1'b1;
+    wait_gate_end();
+    check_rates(CHANNELS);
+  endtask
+
+  // every crossing counts past 65535 within one gate
+  task automatic test_rate_saturation();
+    et_low  = 0;
+    et_high = 1023;
+    rate_commit({16'd1700, 6'd0, 10'd0});
+    wait_gate_end(1_100_000);
+    check_rates(30);
+    foreach (rate_bank[g])
+      if (rate_bank[g] != 65535) begin
+        fail($sformatf("channel %0d counted %0d, expected saturation", g, rate_bank[g]));
+        break;
+      end
+    tag_valid = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------
+
+  initial begin
+    void'($urandom(32'd20260101));
+    if ($test$plusargs("trace")) begin
+      $dumpfile("eb_regs_tb.vcd");
+      $dumpvars(0, eb_regs_tb);
+    end
+    apply_reset(4);
+    @(negedge clk);
+    test_reset_values();
+    $display("reset values done at cycle %0d", cycle);
+    test_access_types();
+    $display("access types done at cycle %0d", cycle);
+    test_read_write();
+    test_channel_order();
+    $display("read-write and strobes done at cycle %0d", cycle);
+    test_commands();
+    test_sticky_and_counters();
+    $display("commands, sticky and counters done at cycle %0d", cycle);
+    test_holdoff();
+    test_read_with_write();
+    $display("hold-off done at cycle %0d", cycle);
+    test_channel_blocks();
+    $display("channel blocks done at cycle %0d", cycle);
+    test_pattern();
+    $display("bunch pattern done at cycle %0d", cycle);
+    test_reset_in_transfer();
+    $display("reset in transfer done at cycle %0d", cycle);
+    test_rate_meters();
+    $display("rate meters done at cycle %0d", cycle);
+    if (!$test$plusargs("short")) begin
+      test_rate_saturation();
+      $display("rate saturation done at cycle %0d", cycle);
+    end
+    if (errors != 0) $fatal(1, "FAIL eb_regs_tb: %0d errors", errors);
+    $display("PASS eb_regs_tb");
+    $finish;
+  end
+
+endmodule
