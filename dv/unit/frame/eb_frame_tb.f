@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/eb_crc16_step.v
+rtl/eb_sum.v
+rtl/eb_frame_lane.v
+rtl/eb_frame.v
+dv/sva/eb_frame_checker.sv
+dv/unit/frame/eb_frame_tb.sv
