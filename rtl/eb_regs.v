@@ -261,8 +261,9 @@ module eb_regs #(
     input [3:0] strb;
     integer b;
     begin
+      merge_bytes = old_value;
       for (b = 0; b < 4; b = b + 1) begin
-        merge_bytes[b*8+:8] = strb[b] ? data[b*8+:8] : old_value[b*8+:8];
+        if (strb[b]) merge_bytes[b*8+:8] = data[b*8+:8];
       end
     end
   endfunction
