@@ -36,3 +36,18 @@ $(call unit_test, fir, eb_fir_tb, +incdir+rtl dv/unit/fir/eb_fir_tb.f, +fir_stim
 $(call unit_test, regs, eb_regs_tb, +incdir+rtl dv/unit/regs/eb_regs_tb.f)
 $(call unit_test, timing, eb_timing_tb, +incdir+rtl dv/unit/timing/eb_timing_tb.f)
 $(call unit_test, align, eb_align_tb, +incdir+rtl dv/unit/align/eb_align_tb.f)
+
+# chip-level units
+$(call unit_test, frame_large, eb_frame_tb, dv/unit/frame/eb_frame_tb.f)
+$(call sim_build, frame_small, eb_frame_tb, dv/unit/frame/eb_frame_tb.f, -GNUM_SLICES=4)
+$(call sim_test, frame_small, frame_small)
+
+# top level
+$(call unit_test, top_smoke_large, eb_top_smoke_tb, dv/unit/top_smoke/eb_top_smoke_tb.f)
+$(call sim_build, top_smoke_small, eb_top_smoke_tb, dv/unit/top_smoke/eb_top_smoke_tb.f, -GNUM_SLICES=4)
+$(call sim_test, top_smoke_small, top_smoke_small)
+
+# Identification settings study (NumPy implementation of the algorithm)
+.PHONY: bcid-study
+bcid-study:
+	$(PYTHON) dv/scripts/bcid_study.py
