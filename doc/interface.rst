@@ -230,7 +230,8 @@ crossing 0.
   to 0 in cycle ``t+1`` and sets the sticky crossing-error flag. A BCR in phase 14
   whose next crossing is 0 anyway changes nothing.
 
-The orbit count increments at every crossing 0 (including one forced by a BCR).
+The orbit count is 0 in the first orbit after reset and increments at every
+later crossing 0, including one forced by a BCR.
 
 Nominal input timing
 ~~~~~~~~~~~~~~~~~~~~
@@ -291,7 +292,11 @@ lane skew.
        UNLOCKED with a lane error
 
 A marker outside the skew window in any state is a lane error and leaves the
-lane UNLOCKED. A lane error sets the sticky lane flag and increments the lane's
+lane UNLOCKED. The mask of a word uses the lock state after that word has been
+evaluated, so the word that carries the confirming marker is the first unmasked
+word, while a misplaced marker word and the word whose marker is missing are
+masked. After a BCR that realigns the crossing, the expected marker position
+moves with the crossing counter. A lane error sets the sticky lane flag and increments the lane's
 marker-error counter. The lane flag is cleared by software and does not hold
 the lane unlocked.
 
@@ -318,8 +323,9 @@ Coarse delay
 
 Each channel has a coarse delay ``D`` of 0 to 15 crossings. The aligned sample of
 crossing ``n`` is the word that arrived for crossing ``n - D``. The align RAM
-holds 32 crossings, so every delay is served from the RAM. After reset, or
-before a lane has written a crossing, the aligned word is masked.
+holds 32 crossings, so every delay is served from the RAM. A word that the lane
+did not deliver while LOCKED (after reset, or while the lane was unlocked) reads
+as raw code 0 with the mask set.
 
 Slice processing
 ----------------
@@ -389,8 +395,10 @@ Saturation
 Crossing ``s`` starts a saturated pulse when ``satsample[s]`` is set,
 ``satsample[s-1]`` is clear and the saturation veto counter is zero. At a start:
 
-* if ``d[s-1] > SAT_THR.high`` and ``d[s-2] > SAT_THR.low`` (signed compare),
-  the identification goes to ``s``, so ``sat[s] = 1``,
+* if ``d[s-1] > SAT_THR.high`` and ``d[s-2] > SAT_THR.low``, the
+  identification goes to ``s``, so ``sat[s] = 1``. The thresholds are
+  non-negative 14-bit codes and ``d`` is signed, so a negative ``d`` is never
+  above a threshold.
 * otherwise it goes to ``s+1``, so ``sat[s+1] = 1``.
 
 A start loads the saturation veto counter with ``VETO`` and every later crossing
@@ -511,7 +519,8 @@ reset. A not-valid frame has a zero payload and a correct CRC. After reset the
 lanes send zero, and the first frame header leaves in the first cycle after
 reset (105 cycles is exactly 7 crossings, so header cycles are the phase-0
 cycles). Frames of crossings whose input was due before or during reset carry
-crossing number 0 and are not valid. The first BCR after reset may cut short a
+crossing number 0 and are not valid, and so are the frames of crossings before
+the first BCR, which carry the free-running crossing number. The first BCR after reset may cut short a
 frame that is not valid, because it moves the phase.
 
 Commit and configuration timing
@@ -524,10 +533,13 @@ crossing ``B``) the commit takes effect and the pending flag clears. A request
 in the last cycle of an orbit (phase 14 of the last crossing) commits at the
 boundary that follows in the next cycle.
 
-From the boundary until the commit has passed the whole pipeline (``T0(B) +
-128``), writes to shadow registers, to ``COMMIT`` and to the bunch pattern are
-held off: the write handshake is not completed (AWREADY and WREADY stay low)
-until then. Reads are never held off. ``COMMIT.holdoff`` reads 1 in that time.
+While the commit passes through the pipeline, in cycles ``T0(B)`` to
+``T0(B) + 127``, writes to shadow registers, to ``COMMIT`` and to the bunch
+pattern are held off: the write handshake is not completed (AWREADY and WREADY
+stay low) until then. ``COMMIT.holdoff`` reads 1 in that time. Reads are never
+held off, except reads of the bunch pattern, which wait like its writes (see
+below). A commit request also waits for the end of the bunch-pattern clear
+after reset.
 
 Each function switches at a fixed crossing:
 
@@ -558,6 +570,9 @@ Each function switches at a fixed crossing:
      - decision of crossing ``B``
    * - readout settings
      - accepts arriving in crossing ``B`` or later
+   * - test-pulse settings
+     - requests and pulses from crossing ``B`` on; an internal accept already
+       booked keeps the delay it was booked with
    * - playback and spy settings
      - crossing ``B``
 
@@ -781,8 +796,9 @@ crossing number and ``length`` is ``PLAYBACK_CONFIG.length`` (1 to 32). Bits
 
 The rate meter of each channel counts crossings whose tower ET is at or above
 ``RATE_CONFIG.threshold``, with a 16-bit saturating counter, over a gate of
-``RATE_CONFIG.gate`` orbits. At the end of every gate the counts are copied to
-the readable bank and the counters restart.
+``RATE_CONFIG.gate`` orbits (0 acts as 1). At the end of every gate the counts
+are copied to the readable bank and the counters restart. The first gate starts
+at reset, and crossings whose input arrived before reset ended are not counted.
 
 Register map
 ------------
@@ -842,11 +858,13 @@ once.
    * - 0x0024
      - DATA_LOST_COUNT
      - RO
-     - events sent with data lost
+     - events sent (all three counters wrap at 2^32 and are cleared by
+       COMMAND bit 4) with data lost
    * - 0x0028
      - EVENT_COUNT
      - RO
-     - events sent
+     - events sent (all three counters wrap at 2^32 and are cleared by
+       COMMAND bit 4)
    * - 0x0040
      - ORBIT_LENGTH
      - RW shadow
@@ -1049,3 +1067,6 @@ Meeting requests
      - the new length applies from the commit orbit on
    * - Counter clear in the cycle of an increment
      - the counter reads 0 afterwards
+   * - Bunch-pattern access in the last crossing of an orbit
+     - from phase 8 of the last crossing the access waits for the boundary,
+       so an access never straddles a bank swap
