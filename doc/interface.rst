@@ -637,10 +637,12 @@ test-pulse flag.
 An accept enters the queue when the queue has a free entry and the run FIFO has
 a free entry (so that a later overflow can still follow it in order). Otherwise
 it is counted in the newest run, if that run is the newest item in accept order
-and has the same ECR count and test-pulse flag and its count is below 65535;
+and has the same ECR count, test-pulse flag and stamped readout settings, and its
+count is below 65535;
 otherwise it starts a new run if the run FIFO has a free entry. When none of
-these is possible the accept is lost: the sticky accept-lost flag is set and the
-next event sent carries the accept-lost flag. Event numbers of lost accepts are
+these is possible the accept is lost: the sticky accept-lost flag is set, the
+lost accept closes the newest run, and the next accept that is queued or starts
+a run carries the accept-lost flag in its event. Event numbers of lost accepts are
 not reused.
 
 Every queued accept and every counted run accept leaves as exactly one event, in
@@ -653,7 +655,10 @@ Copy and data loss
 The copy engine takes the oldest queued accept once the derandomizer has room for
 the whole event and a descriptor slot is free. Before copying it checks that every
 row of the window has been written since reset and will not be overwritten
-before the copy ends. If not, the event is sent as an empty event with the
+before the copy ends. In terms of the index, the window is lost when any row
+precedes the first crossing written after reset, or when its oldest row is more
+than 125 crossings (126 in the small build) older than the crossing in which the
+copy is decided, or when the accept has waited more than 1024 crossings. If not, the event is sent as an empty event with the
 data-lost flag and the sticky data-lost flag is set. At the target load and with
 ``L`` from 16 to 80 no data is lost.
 
@@ -723,7 +728,7 @@ halfwords.
    * - 3
      - test-pulse event
    * - 4
-     - zero suppression applied
+     - zero suppression applied (events with records only)
    * - 5
      - empty event (no records)
 
