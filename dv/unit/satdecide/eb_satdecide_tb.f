@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/eb_chan_cfg.v
+rtl/eb_peak.v
+rtl/eb_sat.v
+rtl/eb_decide.v
+rtl/eb_cal.v
+dv/sva/eb_decide_checker.sv
+dv/unit/satdecide/eb_satdecide_tb.sv

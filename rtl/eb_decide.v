@@ -1,0 +1,206 @@
+// Decision for the 15 channels of a slice. The first stage compares y[n]
+// with the channel's range thresholds. The second forms the energy range,
+// looks up the decision table with {range, peak, sat[n], sat[n+1]} and
+// passes the candidate through the channel's final veto counter.
+`include "eb_defs.vh"
+
+module eb_decide #(
+    parameter SLICE = 0
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      cfg_write,
+    input  wire                      cfg_read,
+    input  wire [`EB_CFG_ADDR_W-1:0] cfg_addr,
+    input  wire [              31:0] cfg_wdata,
+    input  wire [               3:0] cfg_wstrb,
+    output wire [              31:0] cfg_rdata,
+    // only the phase, commit and valid fields of the tag are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [     `EB_TAG_W-1:0] tag_76,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                      peak,
+    input  wire                      peak_mid,
+    input  wire [       `EB_Y_W-1:0] peak_y,
+    input  wire                      sat_now,
+    input  wire                      sat_next,
+    input  wire                      sat_pulse,
+    input  wire [   `EB_TABLE_W-1:0] decision_table,
+    input  wire [    `EB_VETO_W-1:0] veto,
+    output wire                      dec_id,
+    output wire                      dec_peak,
+    output wire                      dec_sat,
+    output wire                      dec_satpulse,
+    output wire                      dec_mid
+);
+
+  localparam CHANNELS = `EB_CHANNELS_PER_SLICE;
+  localparam Y_W = `EB_Y_W;
+  localparam VETO_W = `EB_VETO_W;
+  localparam TABLE_W = `EB_TABLE_W;
+  localparam PHASE_W = `EB_PHASE_W;
+
+  // RANGE_THR fields
+  localparam MID_LSB = 0;
+  localparam HIGH_LSB = 16;
+
+  integer i;
+
+  wire [PHASE_W-1:0] channel = tag_76[`EB_TAG_PHASE];
+  wire tag_valid = tag_76[`EB_TAG_VALID];
+  wire commit = tag_valid && tag_76[`EB_TAG_COMMIT];
+  wire commit_globals = commit && (channel == {PHASE_W{1'b0}});
+
+  // range thresholds, word 10
+  wire [31:0] range_read;
+  wire [31:0] range_shadow;
+  wire [31:0] range_active;
+
+  eb_chan_cfg #(
+      .SLICE     (SLICE),
+      .WORD      (`EB_WORD_RANGE_THR),
+      .WIDTH     (32),
+      .FIELD_MASK(32'hFFFF_FFFF),
+      .DEFAULT   (32'h0000_0000)
+  ) u_range (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_write     (cfg_write),
+      .cfg_read      (cfg_read),
+      .cfg_addr      (cfg_addr),
+      .cfg_wdata     (cfg_wdata),
+      .cfg_wstrb     (cfg_wstrb),
+      .read_word     (range_read),
+      .load          (commit),
+      .load_channel  (channel),
+      .select_channel(channel),
+      .shadow_value  (range_shadow),
+      .active_value  (range_active)
+  );
+
+  // The decision of crossing B already uses the new thresholds, and it is
+  // compared in the cycle that loads them, so that cycle reads the shadow.
+  wire [31:0] range_threshold = commit ? range_shadow : range_active;
+
+  // active global settings
+  reg [TABLE_W-1:0] table_active_reg;
+  reg [VETO_W-1:0] veto_active_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_active_reg <= `EB_TABLE_DEFAULT;
+      veto_active_reg  <= `EB_VETO_DEFAULT;
+    end else if (commit_globals) begin
+      table_active_reg <= decision_table;
+      veto_active_reg  <= veto;
+    end
+  end
+
+  // stage 1: range comparisons
+  reg valid_1_reg;
+  reg [PHASE_W-1:0] channel_1_reg;
+  reg above_high_1_reg;
+  reg above_mid_1_reg;
+  reg peak_1_reg;
+  reg mid_1_reg;
+  reg sat_now_1_reg;
+  reg sat_next_1_reg;
+  reg sat_pulse_1_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_1_reg <= 1'b0;
+      channel_1_reg <= {PHASE_W{1'b0}};
+      above_high_1_reg <= 1'b0;
+      above_mid_1_reg <= 1'b0;
+      peak_1_reg <= 1'b0;
+      mid_1_reg <= 1'b0;
+      sat_now_1_reg <= 1'b0;
+      sat_next_1_reg <= 1'b0;
+      sat_pulse_1_reg <= 1'b0;
+    end else begin
+      valid_1_reg <= tag_valid;
+      channel_1_reg <= channel;
+      above_high_1_reg <= peak_y >= range_threshold[HIGH_LSB+:Y_W];
+      above_mid_1_reg <= peak_y >= range_threshold[MID_LSB+:Y_W];
+      peak_1_reg <= peak;
+      mid_1_reg <= peak_mid;
+      sat_now_1_reg <= sat_now;
+      sat_next_1_reg <= sat_next;
+      sat_pulse_1_reg <= sat_pulse;
+    end
+  end
+
+  // stage 2: table and final veto
+  reg [`EB_RANGE_W-1:0] range;
+
+  always @(*) begin
+    if (sat_pulse_1_reg) begin
+      range = `EB_RANGE_SAT;
+    end else if (above_high_1_reg) begin
+      range = `EB_RANGE_HIGH;
+    end else if (above_mid_1_reg) begin
+      range = `EB_RANGE_MID;
+    end else begin
+      range = `EB_RANGE_LOW;
+    end
+  end
+
+  wire [4:0] table_index = {range, peak_1_reg, sat_now_1_reg, sat_next_1_reg};
+  wire candidate = table_active_reg[table_index] && !mid_1_reg;
+
+  reg [VETO_W-1:0] count_reg[0:CHANNELS-1];
+  wire [VETO_W-1:0] count = count_reg[channel_1_reg];
+  wire count_zero = count == {VETO_W{1'b0}};
+  wire identified = valid_1_reg && candidate && count_zero;
+
+  // Only tags made after reset move the counters, so a crossing before
+  // reset never vetoes one after it.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < CHANNELS; i = i + 1) begin
+        count_reg[i] <= {VETO_W{1'b0}};
+      end
+    end else if (valid_1_reg) begin
+      if (identified) begin
+        count_reg[channel_1_reg] <= veto_active_reg;
+      end else if (!count_zero) begin
+        count_reg[channel_1_reg] <= count - 1'b1;
+      end
+    end
+  end
+
+  // outputs
+  reg dec_id_reg;
+  reg dec_peak_reg;
+  reg dec_sat_reg;
+  reg dec_satpulse_reg;
+  reg dec_mid_reg;
+  reg [31:0] cfg_rdata_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_id_reg <= 1'b0;
+      dec_peak_reg <= 1'b0;
+      dec_sat_reg <= 1'b0;
+      dec_satpulse_reg <= 1'b0;
+      dec_mid_reg <= 1'b0;
+      cfg_rdata_reg <= 32'h0000_0000;
+    end else begin
+      dec_id_reg <= identified;
+      dec_peak_reg <= peak_1_reg;
+      dec_sat_reg <= sat_now_1_reg;
+      dec_satpulse_reg <= sat_pulse_1_reg;
+      dec_mid_reg <= mid_1_reg;
+      cfg_rdata_reg <= range_read;
+    end
+  end
+
+  assign dec_id = dec_id_reg;
+  assign dec_peak = dec_peak_reg;
+  assign dec_sat = dec_sat_reg;
+  assign dec_satpulse = dec_satpulse_reg;
+  assign dec_mid = dec_mid_reg;
+  assign cfg_rdata = cfg_rdata_reg;
+
+endmodule
