@@ -1,0 +1,81 @@
+// Assertions on the spy and playback memories
+`include "eb_defs.vh"
+
+// The checkers of both memories and their binds share this file.
+/* verilator lint_off DECLFILENAME */
+
+module eb_playback_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic data_write,
+    input logic write_pending,
+    input logic write_blocked
+);
+
+  wire held = write_pending && write_blocked;
+
+  // A held write has room for one more only because bus writes are several
+  // cycles apart, so a write that finds one still held would be lost.
+  a_write_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) data_write |-> !held)
+  else $error("eb_playback: PLAYBACK_DATA write while an earlier one is held");
+
+  a_held_one_or_two_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n) held |=> ##1 !held)
+  else $error("eb_playback: write held for more than two cycles");
+
+endmodule
+
+module eb_spy_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       write_en,
+    input logic       ram_rd_en,
+    input logic       frozen,
+    input logic       running,
+    input logic       stop,
+    input logic       restart,
+    input logic [7:0] post_count
+);
+
+  a_no_write_while_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) write_en |-> !frozen)
+  else $error("eb_spy: ring written while frozen");
+
+  a_read_only_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_rd_en |-> frozen)
+  else $error("eb_spy: ring read while recording");
+
+  a_frozen_not_running :
+  assert property (@(posedge clk) disable iff (!rst_n) !(frozen && running))
+  else $error("eb_spy: frozen and running");
+
+  a_stop_freezes :
+  assert property (@(posedge clk) disable iff (!rst_n) stop && !restart |=> frozen)
+  else $error("eb_spy: stop without freeze");
+
+  a_stop_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) stop |-> post_count == 8'd0)
+  else $error("eb_spy: stop with %0d crossings left", post_count);
+
+endmodule
+
+bind eb_playback eb_playback_checker u_playback_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .data_write   (data_write),
+    .write_pending(write_pending_reg),
+    .write_blocked(write_blocked)
+);
+
+bind eb_spy eb_spy_checker u_spy_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .write_en  (write_en_reg),
+    .ram_rd_en (ram_rd_en),
+    .frozen    (frozen_reg),
+    .running   (running_reg),
+    .stop      (stop),
+    .restart   (restart),
+    .post_count(post_count_reg)
+);
