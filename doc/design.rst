@@ -47,9 +47,15 @@ Units
    * - ``eb_cal``
      - slice
      - calibration and result word
+   * - ``eb_playback``
+     - slice
+     - playback memory, replaces aligned words at offset 22
+   * - ``eb_spy``
+     - slice
+     - spy memory, records sample or result words
    * - ``eb_slice``
      - slice
-     - structural wrapper of the seven slice units
+     - structural wrapper of the nine slice units
    * - ``eb_sum``
      - chip
      - jet elements and crossing total

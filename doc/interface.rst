@@ -418,7 +418,9 @@ The table index is ``{range[1:0], peak[n], sat[n], sat[n+1]}`` (5 bits, range
 most significant) and ``cand[n] = DECISION_TABLE[index] && !mid[n]``. The
 default table 0xCCF0F0F0 gives ``peak[n]`` in the three unsaturated ranges and
 ``sat[n]`` in the SAT range, so a saturated pulse always wins over a peak found
-one crossing early.
+one crossing early. Because ``sat[n]`` and ``sat[n+1]`` imply
+``satpulse[n]``, table entries with a sat bit set outside the SAT range are
+never used.
 
 The final veto passes ``id[n] = cand[n]`` when the channel's veto counter is zero.
 An identification loads the counter with ``VETO`` and every later crossing
@@ -786,18 +788,37 @@ Spy, playback and rate meters
 -----------------------------
 
 The spy memory of each slice records, in a ring of 32 crossings, either the sample
-words or the result words of its 15 channels (``SPY_CONFIG.source``). A trigger
-(``COMMAND.spy``, an accept when ``SPY_CONFIG.on_accept`` is set, a test pulse when
-``SPY_CONFIG.on_test_pulse`` is set) stops the ring ``SPY_CONFIG.post`` crossings
-later. Software reads it through ``SPY_ADDR`` and ``SPY_DATA`` and re-arms it
-with ``COMMAND.spy_arm``.
+words (offset 24) or the result words (offset 79) of its 15 channels, chosen by
+``SPY_CONFIG.source``. Recording starts with the first whole crossing after
+reset or after an arm. A trigger (``COMMAND.spy``, an accept when
+``SPY_CONFIG.on_accept`` is set, ``tp_fire`` when ``SPY_CONFIG.on_test_pulse`` is
+set) marks the crossing that the recording shows when the trigger reaches it
+(for example ``tp_fire`` at ``T0(x)`` marks crossing ``x - 2`` of the samples or
+``x - 6`` of the results). The trigger crossing and ``SPY_CONFIG.post`` more
+crossings are recorded, then the ring freezes. Triggers are ignored while the
+post count runs or while frozen. ``COMMAND.spy_arm`` empties the ring and
+restarts recording, and an arm and a trigger in one write act in that order. A
+commit that changes the source acts as an arm. After reset the spy records
+sample words with a post count of 16.
+
+Software reads the ring through ``SPY_ADDR`` and ``SPY_DATA``. The address holds
+the crossing in bits 8:4 and the channel in bits 3:0. Crossing ``k`` is the
+``k``-th oldest recorded crossing, so 31 is the newest and the trigger crossing
+is at ``31 - post``. Every ``SPY_DATA`` read increments the address (channel 14
+or 15 goes to channel 0 of the next crossing, crossing 31 wraps to 0). A read
+returns 0 while the ring is not frozen, for channel 15, and for a position that
+holds no crossing recorded since the last arm.
 
 The playback memory of each slice holds up to 32 crossings of 15 sample words,
-loaded through ``PLAYBACK_ADDR`` and ``PLAYBACK_DATA``. When
-``PLAYBACK_CONFIG.enable`` is committed, the aligned word of crossing ``n`` of
-channel ``c`` becomes playback word ``(n mod length, c)``, where ``n`` is the
-crossing number and ``length`` is ``PLAYBACK_CONFIG.length`` (1 to 32). Bits
-13:0 are the raw code and bit 14 the mask.
+loaded through ``PLAYBACK_ADDR`` (same layout as ``SPY_ADDR``) and
+``PLAYBACK_DATA``, whose every write stores bits 15:0 and increments the address
+in the same way. When ``PLAYBACK_CONFIG.enable`` is committed, the aligned word of
+crossing ``n`` of channel ``c`` becomes playback word ``(n mod length, c)``, where
+``n`` is the crossing number and ``length`` is ``PLAYBACK_CONFIG.length`` plus 1
+(1 to 32). Bits 13:0 are the raw code and bit 14 the mask. A word written while
+playback runs is used from the next crossing that reads it after the write has
+landed, and configuration writes must be at least three cycles apart, which the
+register file guarantees.
 
 The rate meter of each channel counts crossings whose tower ET is at or above
 ``RATE_CONFIG.threshold``, with a 16-bit saturating counter, over a gate of

@@ -32,6 +32,7 @@ $(FIR_EXPECTED): dv/scripts/fir_vectors.py $(FIR_STIMULUS) FORCE
 
 # slice units
 $(call unit_test, ped, eb_ped_tb, +incdir+rtl dv/unit/ped/eb_ped_tb.f)
+$(call unit_test, satdecide, eb_satdecide_tb, dv/unit/satdecide/eb_satdecide_tb.f)
 $(call unit_test, fir, eb_fir_tb, +incdir+rtl dv/unit/fir/eb_fir_tb.f, +fir_stimulus=$(FIR_STIMULUS) +fir_expected=$(FIR_EXPECTED), $(FIR_EXPECTED))
 $(call unit_test, regs, eb_regs_tb, +incdir+rtl dv/unit/regs/eb_regs_tb.f)
 $(call unit_test, timing, eb_timing_tb, +incdir+rtl dv/unit/timing/eb_timing_tb.f)
@@ -51,3 +52,10 @@ $(call sim_test, top_smoke_small, top_smoke_small)
 .PHONY: bcid-study
 bcid-study:
 	$(PYTHON) dv/scripts/bcid_study.py
+$(call unit_test, readout, eb_readout_tb, dv/unit/readout/eb_readout_tb.f)
+$(call sim_build, readout_q4, eb_readout_tb, dv/unit/readout/eb_readout_tb.f, -GQUEUE_DEPTH=4)
+$(call sim_test, readout_q4, readout_q4)
+$(call sim_build, readout_small, eb_readout_tb, dv/unit/readout/eb_readout_tb.f, -GNUM_SLICES=4)
+$(call sim_test, readout_small, readout_small)
+$(call unit_test, spy, eb_spy_tb, dv/unit/spy/eb_spy_tb.f)
+$(call sim_test_fails, spy_lost_write, spy, +plant_lost_write, PLAYBACK_DATA write while an earlier one is held)

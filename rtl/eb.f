@@ -15,3 +15,22 @@ rtl/eb_timing_accept.v
 rtl/eb_timing.v
 rtl/eb_align_lock.v
 rtl/eb_align.v
+rtl/eb_chan_cfg.v
+rtl/eb_peak.v
+rtl/eb_sat.v
+rtl/eb_decide.v
+rtl/eb_cal.v
+rtl/eb_playback.v
+rtl/eb_spy.v
+rtl/eb_slice.v
+rtl/eb_sum.v
+rtl/eb_frame_lane.v
+rtl/eb_frame.v
+rtl/eb_pipe_mem.v
+rtl/eb_accept_queue.v
+rtl/eb_copy_engine.v
+rtl/eb_derand.v
+rtl/eb_event_pack.v
+rtl/eb_event_out.v
+rtl/eb_readout.v
+rtl/eb_top.v

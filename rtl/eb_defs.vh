@@ -84,7 +84,6 @@
 `define EB_OFF_ALIGN_OUT     22
 `define EB_OFF_PED_OUT       24
 `define EB_OFF_FIR_OUT       60
-`define EB_OFF_CAL_ET        64
 `define EB_OFF_ID_IN         76
 `define EB_OFF_DECIDE_OUT    78
 `define EB_OFF_RESULT_OUT    79

@@ -4,3 +4,7 @@ dv/sva/eb_timing_checker.sv
 dv/sva/eb_align_checker.sv
 dv/sva/eb_fir_checker.sv
 dv/sva/eb_regs_checker.sv
+dv/sva/eb_frame_checker.sv
+dv/sva/eb_readout_checker.sv
+dv/sva/eb_spy_checker.sv
+dv/sva/eb_decide_checker.sv

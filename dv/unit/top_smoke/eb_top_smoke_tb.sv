@@ -1,0 +1,501 @@
+// Smoke test of eb_top: reset, lane lock, one pulsed channel through the frames, one event
+`include "eb_defs.vh"
+
+module eb_top_smoke_tb #(
+    parameter int NUM_SLICES = 16
+);
+
+  localparam int PHASES = `EB_PHASES;
+  localparam int CHANNELS = NUM_SLICES * PHASES;
+  localparam int TOWER_LANES = 3 * NUM_SLICES / 4;
+  localparam int JET_LANES = NUM_SLICES / 4;
+  localparam int LANES = TOWER_LANES + JET_LANES;
+  localparam int WORDS = `EB_FRAME_WORDS;
+  localparam int HEADER_OFFSET = 105;
+
+  // short orbit, committed before the first BCR
+  localparam int ORBIT = 32;
+
+  // Channel 17 (slice 1, channel 2) gets a raw code of 1000 on crossings 4 mod
+  // 8 from the third orbit on. With the default settings y equals d, the
+  // peak is found on that crossing and the ET is 1000.
+  localparam int PULSE_CHANNEL = 17;
+  localparam int PULSE_RAW = 1000;
+  localparam int PULSE_FIRST_ORBIT = 3;
+
+  // a window of 5 with every channel, header, header and trailer
+  localparam int EVENT_BEATS = 3 + CHANNELS * 6 / 4;
+
+  localparam int BCR_CYCLE = 300;
+  localparam int L1A_CROSSING = 200;
+  localparam int RUN_CROSSINGS = 330;
+
+  logic clk;
+  logic rst_n;
+  logic [NUM_SLICES*16-1:0] s_lane_data;
+  logic bcr_strobe;
+  logic ecr_strobe;
+  logic l1a_strobe;
+  logic tp_request;
+  wire tp_fire;
+  wire [TOWER_LANES*16-1:0] m_tower_data;
+  wire [JET_LANES*16-1:0] m_jet_data;
+  wire m_lane_sof;
+  wire [63:0] m_axis_tdata;
+  wire m_axis_tvalid;
+  logic m_axis_tready;
+  wire m_axis_tlast;
+  wire busy;
+  logic [15:0] s_axil_awaddr;
+  logic s_axil_awvalid;
+  wire s_axil_awready;
+  logic [31:0] s_axil_wdata;
+  logic [3:0] s_axil_wstrb;
+  logic s_axil_wvalid;
+  wire s_axil_wready;
+  wire [1:0] s_axil_bresp;
+  wire s_axil_bvalid;
+  logic s_axil_bready;
+  logic [15:0] s_axil_araddr;
+  logic s_axil_arvalid;
+  wire s_axil_arready;
+  wire [31:0] s_axil_rdata;
+  wire [1:0] s_axil_rresp;
+  wire s_axil_rvalid;
+  logic s_axil_rready;
+  wire irq;
+
+  eb_top #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_top (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_lane_data   (s_lane_data),
+      .bcr_strobe    (bcr_strobe),
+      .ecr_strobe    (ecr_strobe),
+      .l1a_strobe    (l1a_strobe),
+      .tp_request    (tp_request),
+      .tp_fire       (tp_fire),
+      .m_tower_data  (m_tower_data),
+      .m_jet_data    (m_jet_data),
+      .m_lane_sof    (m_lane_sof),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tlast  (m_axis_tlast),
+      .busy          (busy),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .irq           (irq)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // front end: counts from the BCR with the committed orbit
+  logic front_running;
+  int front_phase;
+  int front_crossing;
+  int front_orbit;
+  logic [15:0] nominal_word[NUM_SLICES];
+  logic [15:0] skew_line[NUM_SLICES][1:PHASES-1];
+
+  function automatic int lane_skew(int lane);
+    return (3 * lane + 1) % PHASES;
+  endfunction
+
+  function automatic logic pulse_crossing(int orbit, int crossing);
+    return orbit >= PULSE_FIRST_ORBIT && crossing % 8 == 4;
+  endfunction
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_SLICES; lane++) begin
+      logic [15:0] word;
+      word = '0;
+      if (front_running) begin
+        if (lane * PHASES + front_phase == PULSE_CHANNEL && pulse_crossing(
+                front_orbit, front_crossing
+            )) begin
+          word[13:0] = 14'(PULSE_RAW);
+        end
+        word[14] = (front_phase == 0 && front_crossing == 0);
+      end
+      word[15] = ^word[14:0];
+      nominal_word[lane] = word;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_SLICES; lane++) begin
+      skew_line[lane][1] <= nominal_word[lane];
+      for (int k = 2; k < PHASES; k++) skew_line[lane][k] <= skew_line[lane][k-1];
+    end
+    if (!rst_n) begin
+      front_running <= 1'b0;
+    end else if (bcr_strobe && !front_running) begin
+      front_running <= 1'b1;
+      front_phase <= 0;
+      front_crossing <= 0;
+      front_orbit <= 0;
+    end else if (front_running) begin
+      if (front_phase == PHASES - 1) begin
+        front_phase <= 0;
+        if (front_crossing == ORBIT - 1) begin
+          front_crossing <= 0;
+          front_orbit <= front_orbit + 1;
+        end else begin
+          front_crossing <= front_crossing + 1;
+        end
+      end else begin
+        front_phase <= front_phase + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_SLICES; lane++) begin
+      s_lane_data[lane*16+:16] = (lane_skew(lane) == 0) ? nominal_word[lane] :
+          skew_line[lane][lane_skew(lane)];
+    end
+  end
+
+  // checks
+  int errors;
+  int cycle;
+  int reset_end;
+  int bcr_cycle;
+  logic synced;
+  int model_phase;
+  int pulse_start[$];
+  int frames_valid;
+  int frames_invalid;
+  int frames_checked_content;
+  int pulse_frames;
+  int headers_after_reset;
+  logic [15:0] frame_words[LANES][WORDS];
+  int frame_word;
+  int frame_cycle;
+  logic [63:0] beats[$];
+  int events;
+  logic [11:0] l1a_crossing;
+  logic [31:0] lfsr;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  function automatic logic [15:0] lane_word(int lane);
+    if (lane < TOWER_LANES) return m_tower_data[16*lane+:16];
+    return m_jet_data[16*(lane-TOWER_LANES)+:16];
+  endfunction
+
+  function automatic logic [15:0] crc_word(logic [15:0] crc, logic [15:0] word);
+    for (int b = 15; b >= 0; b--) begin
+      logic feedback;
+      feedback = crc[15] ^ word[b];
+      crc = {crc[14:0], 1'b0};
+      if (feedback) crc = crc ^ 16'h1021;
+    end
+    return crc;
+  endfunction
+
+  // a frame of 15 words on every lane, checked when its CRC word has passed
+  task automatic check_frame();
+    int start;
+    logic valid;
+    logic pulse;
+    logic [`EB_PAYLOAD_BITS-1:0] payload;
+
+    start = frame_cycle - HEADER_OFFSET;
+    valid = synced && start > bcr_cycle;
+    if (valid) frames_valid++;
+    else frames_invalid++;
+    pulse = 1'b0;
+    foreach (pulse_start[i]) if (pulse_start[i] == start) pulse = 1'b1;
+    if (pulse) pulse_frames++;
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [15:0] crc;
+      crc = 16'hFFFF;
+      for (int w = 0; w < WORDS - 1; w++) crc = crc_word(crc, frame_words[lane][w]);
+      if (crc != frame_words[lane][WORDS-1])
+        fail($sformatf("lane %0d CRC %h, expected %h", lane, frame_words[lane][WORDS-1], crc));
+      if (frame_words[lane][0][`EB_HEADER_NOT_VALID] != !valid)
+        fail($sformatf(
+             "frame at %0d: not-valid bit %b",
+             frame_cycle,
+             frame_words[lane][0][`EB_HEADER_NOT_VALID]
+             ));
+      if (valid && frame_words[lane][0][`EB_HEADER_CROSSING] !=
+          12'(((start - bcr_cycle - 1) / PHASES) % ORBIT))
+        fail($sformatf(
+             "frame at %0d: crossing %0d", frame_cycle, frame_words[lane][0][`EB_HEADER_CROSSING]));
+
+      payload = '0;
+      for (int w = 1; w <= 13; w++)
+      payload = (payload << 16) | `EB_PAYLOAD_BITS'(frame_words[lane][w]);
+      if (!valid && payload != '0)
+        fail($sformatf("lane %0d: payload of a frame that is not valid", lane));
+
+      // Content is checked once every lane has locked and its masks have
+      // cleared, from the second orbit after the BCR on.
+      if (valid && start > bcr_cycle + 2 * ORBIT * PHASES) begin
+        logic [`EB_PAYLOAD_BITS-1:0] expected;
+        expected = '0;
+        if (lane == 0 && pulse) begin
+          expected[`EB_PAYLOAD_BITS-1-PULSE_CHANNEL*10-:10] = 10'(PULSE_RAW);
+          expected[5] = 1'b1;
+        end
+        // every jet lane carries the crossing total
+        if (lane == TOWER_LANES && pulse) begin
+          expected[`EB_PAYLOAD_BITS-1-(PULSE_CHANNEL/4)*12-:12] = 12'(PULSE_RAW);
+        end
+        if (lane >= TOWER_LANES && pulse) expected[27:4] = 24'(PULSE_RAW);
+        if (payload != expected)
+          fail($sformatf(
+               "lane %0d frame of %0d: payload %h, expected %h", lane, start, payload, expected));
+        if (lane == 0) frames_checked_content++;
+      end
+    end
+  endtask
+
+  task automatic check_event();
+    logic [63:0] trailer;
+    events++;
+    trailer = beats[$];
+    if (beats.size() != EVENT_BEATS) fail($sformatf("event of %0d beats", beats.size()));
+    if (beats[0][63:48] != 16'hEB01) fail($sformatf("event header %h", beats[0]));
+    if (beats[0][39:16] != 24'd0 || beats[0][47:40] != 8'd0) fail("event number or ECR count");
+    if (beats[0][11:0] != l1a_crossing) fail($sformatf("event crossing %0d", beats[0][11:0]));
+    if (beats[1][63:56] != 8'(CHANNELS) || beats[1][55:53] != 3'd5 || beats[1][52:50] != 3'd2 ||
+        beats[1][47:40] != 8'd40 || beats[1][39:32] != 8'd0)
+      fail($sformatf("event header beat 1 %h", beats[1]));
+    if (trailer[63:56] != 8'hE0 || trailer[15:0] != 16'(beats.size()))
+      fail($sformatf("event trailer %h", trailer));
+  endtask
+
+  task automatic check_cycle();
+    if (!rst_n) begin
+      if (m_tower_data != '0 || m_jet_data != '0 || m_lane_sof) fail("lanes not zero in reset");
+      if (!busy || m_axis_tvalid || irq || tp_fire) fail("busy, tvalid, irq or tp_fire in reset");
+      if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid)
+        fail("AXI4-Lite handshake in reset");
+      headers_after_reset = 0;
+      frame_word = WORDS;
+      return;
+    end
+
+    // header pacing and frames
+    if (m_lane_sof != (model_phase == 0))
+      fail($sformatf("m_lane_sof %b in phase %0d", m_lane_sof, model_phase));
+    if (m_lane_sof) begin
+      if (headers_after_reset == 0 && lane_word(0) != 16'h0008)
+        fail($sformatf("first header after reset %h", lane_word(0)));
+      headers_after_reset++;
+      frame_word  = 0;
+      frame_cycle = cycle;
+    end
+    if (frame_word < WORDS) begin
+      for (int lane = 0; lane < LANES; lane++) frame_words[lane][frame_word] = lane_word(lane);
+      if (frame_word == WORDS - 1) check_frame();
+      frame_word++;
+    end
+
+    // pulse crossings, by the nominal cycle of channel 0
+    if (front_running && front_phase == 0 && pulse_crossing(front_orbit, front_crossing))
+      pulse_start.push_back(cycle);
+
+    // readout stream
+    if (m_axis_tvalid && m_axis_tready) begin
+      beats.push_back(m_axis_tdata);
+      if (m_axis_tlast) begin
+        check_event();
+        beats.delete();
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_phase <= 0;
+      synced <= 1'b0;
+    end else if (bcr_strobe && !synced) begin
+      model_phase <= 0;
+      synced <= 1'b1;
+    end else begin
+      model_phase <= (model_phase + 1) % PHASES;
+    end
+  end
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    frames_valid = 0;
+    frames_invalid = 0;
+    frames_checked_content = 0;
+    pulse_frames = 0;
+    headers_after_reset = 0;
+    frame_word = WORDS;
+    events = 0;
+    forever begin
+      @(posedge clk);
+      check_cycle();
+      cycle++;
+    end
+  end
+
+  // backpressure on the stream
+  always @(negedge clk) begin
+    lfsr <= {lfsr[30:0], lfsr[31] ^ lfsr[21] ^ lfsr[1] ^ lfsr[0]};
+    m_axis_tready <= (lfsr[2:0] != 3'd0);
+  end
+
+  // AXI4-Lite master
+  task automatic axil_write(input logic [15:0] address, input logic [31:0] data);
+    logic address_done;
+    logic data_done;
+    int   wait_cycles;
+    @(negedge clk);
+    s_axil_awaddr = address;
+    s_axil_awvalid = 1'b1;
+    s_axil_wdata = data;
+    s_axil_wstrb = 4'hF;
+    s_axil_wvalid = 1'b1;
+    s_axil_bready = 1'b1;
+    address_done = 1'b0;
+    data_done = 1'b0;
+    wait_cycles = 0;
+    while (!(address_done && data_done)) begin
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready) address_done = 1'b1;
+      if (s_axil_wvalid && s_axil_wready) data_done = 1'b1;
+      @(negedge clk);
+      if (address_done) s_axil_awvalid = 1'b0;
+      if (data_done) s_axil_wvalid = 1'b0;
+      if (++wait_cycles > 1000) $fatal(1, "AXI4-Lite write to %h never accepted", address);
+    end
+    do @(posedge clk); while (!s_axil_bvalid);
+    if (s_axil_bresp != `EB_RESP_OKAY)
+      fail($sformatf("write to %h answered %b", address, s_axil_bresp));
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [15:0] address, output logic [31:0] data);
+    int wait_cycles;
+    @(negedge clk);
+    s_axil_araddr = address;
+    s_axil_arvalid = 1'b1;
+    s_axil_rready = 1'b1;
+    wait_cycles = 0;
+    do begin
+      @(posedge clk);
+      if (++wait_cycles > 1000) $fatal(1, "AXI4-Lite read of %h never accepted", address);
+    end while (!s_axil_arready);
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    while (!s_axil_rvalid) @(posedge clk);
+    data = s_axil_rdata;
+    if (s_axil_rresp != `EB_RESP_OKAY)
+      fail($sformatf("read of %h answered %b", address, s_axil_rresp));
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
+  function automatic logic [15:0] channel_address(int slice, int channel, logic [3:0] word);
+    return 16'(32'h4000 + 32'h400 * slice + 32'h40 * channel + 4 * int'(word));
+  endfunction
+
+  task automatic wait_until(int when);
+    while (cycle < when) @(negedge clk);
+  endtask
+
+  initial begin
+    logic [31:0] data;
+
+    rst_n = 1'b0;
+    bcr_strobe = 1'b0;
+    ecr_strobe = 1'b0;
+    l1a_strobe = 1'b0;
+    tp_request = 1'b0;
+    s_axil_awaddr = '0;
+    s_axil_awvalid = 1'b0;
+    s_axil_wdata = '0;
+    s_axil_wstrb = '0;
+    s_axil_wvalid = 1'b0;
+    s_axil_bready = 1'b0;
+    s_axil_araddr = '0;
+    s_axil_arvalid = 1'b0;
+    s_axil_rready = 1'b0;
+    lfsr = 32'h1234_5678;
+    bcr_cycle = -1;
+    repeat (8) @(negedge clk);
+    rst_n = 1'b1;
+    reset_end = cycle;
+
+    // registers
+    axil_read(16'h0000, data);
+    if (data != {16'hEB50, 8'(NUM_SLICES), 8'h01}) fail($sformatf("ID %h", data));
+    axil_read(channel_address(NUM_SLICES - 1, 14, `EB_WORD_COEF23), data);
+    if (data != 32'h0000_0001) fail($sformatf("COEF23 of the last channel %h", data));
+    axil_write(channel_address(0, 0, `EB_WORD_ZS_THR), 32'h0000_0123);
+    axil_read(channel_address(0, 0, `EB_WORD_ZS_THR), data);
+    if (data != 32'h0000_0123) fail($sformatf("ZS_THR read back %h", data));
+    axil_write(16'h0040, ORBIT - 1);
+    axil_write(16'h0004, 32'h1);
+
+    // first BCR, in phase 6 so that it cuts a frame short
+    wait_until(BCR_CYCLE);
+    while (model_phase != 6) @(negedge clk);
+    bcr_strobe = 1'b1;
+    bcr_cycle  = cycle;
+    @(negedge clk);
+    bcr_strobe = 1'b0;
+
+    // lock after one orbit of markers
+    wait_until(bcr_cycle + 3 * ORBIT * PHASES);
+    axil_read(16'h0008, data);
+    if (data[0] != 1'b1 || data[2] != 1'b1) fail($sformatf("STATUS %h after three orbits", data));
+    axil_read(16'h0004, data);
+    if (data[0] != 1'b0) fail("commit still pending");
+
+    // one accept once the pipeline memory is full
+    wait_until(reset_end + L1A_CROSSING * PHASES + 7);
+    if (busy) fail("busy after 128 crossings");
+    l1a_strobe   = 1'b1;
+    l1a_crossing = 12'(((cycle - bcr_cycle - 1) / PHASES) % ORBIT);
+    @(negedge clk);
+    l1a_strobe = 1'b0;
+
+    wait_until(reset_end + RUN_CROSSINGS * PHASES);
+
+    $display(
+        "eb_top_smoke_tb NUM_SLICES=%0d: %0d cycles, %0d valid frames (%0d with content checked, %0d pulses), %0d not valid, %0d events",
+        NUM_SLICES, cycle, frames_valid, frames_checked_content, pulse_frames, frames_invalid,
+        events);
+    if (frames_checked_content < 100 || pulse_frames < 10) fail("too few frames checked");
+    if (events != 1) fail($sformatf("%0d events for one accept", events));
+    if (errors != 0) $fatal(1, "FAIL eb_top_smoke_tb: %0d errors", errors);
+    $display("PASS eb_top_smoke_tb");
+    $finish;
+  end
+
+endmodule

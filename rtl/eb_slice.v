@@ -1,0 +1,304 @@
+// One slice: input lane to result word for 15 channels
+`include "eb_defs.vh"
+
+module eb_slice #(
+    parameter SLICE = 0
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire [    `EB_LANE_W-1:0] s_lane_data,
+    input  wire [     `EB_TAG_W-1:0] tag_0,
+    input  wire [     `EB_TAG_W-1:0] tag_20,
+    input  wire [     `EB_TAG_W-1:0] tag_22,
+    input  wire [     `EB_TAG_W-1:0] tag_24,
+    input  wire [     `EB_TAG_W-1:0] tag_60,
+    input  wire [     `EB_TAG_W-1:0] tag_76,
+    input  wire [     `EB_TAG_W-1:0] tag_78,
+    input  wire [     `EB_TAG_W-1:0] tag_79,
+    input  wire [`EB_CROSSING_W-1:0] orbit_length,
+    input  wire                      clear_flags,
+    input  wire                      clear_counters,
+    input  wire [     `EB_RAW_W-1:0] sat_code,
+    input  wire [    `EB_VETO_W-1:0] veto,
+    input  wire [   `EB_TABLE_W-1:0] decision_table,
+    input  wire                      spy_source,
+    input  wire                      spy_on_accept,
+    input  wire                      spy_on_test_pulse,
+    input  wire [               7:0] spy_post,
+    input  wire                      playback_enable,
+    input  wire [               4:0] playback_length,
+    input  wire                      spy_trigger,
+    input  wire                      spy_arm,
+    input  wire                      acc_valid,
+    input  wire                      tp_fire,
+    input  wire                      cfg_write,
+    input  wire                      cfg_read,
+    input  wire [`EB_CFG_ADDR_W-1:0] cfg_addr,
+    input  wire [              31:0] cfg_wdata,
+    input  wire [               3:0] cfg_wstrb,
+    output wire [              31:0] cfg_rdata,
+    output wire [    `EB_LANE_W-1:0] sample_word,
+    output wire [    `EB_LANE_W-1:0] result_word,
+    output wire [      `EB_ET_W-1:0] tower_et,
+    output wire                      lane_locked,
+    output wire                      lane_error,
+    output wire                      channel_error
+);
+
+  // unit read data
+  wire [31:0] align_rdata;
+  wire [31:0] ped_rdata;
+  wire [31:0] fir_rdata;
+  wire [31:0] sat_rdata;
+  wire [31:0] peak_rdata;
+  wire [31:0] decide_rdata;
+  wire [31:0] cal_rdata;
+  wire [31:0] playback_rdata;
+  wire [31:0] spy_rdata;
+
+  // offset 22
+  wire [`EB_RAW_W-1:0] al_raw;
+  wire al_mask;
+  wire [`EB_RAW_W-1:0] pb_raw;
+  wire pb_mask;
+
+  // offset 24
+  wire [`EB_D_W-1:0] ped_d;
+  wire ped_mask;
+  wire [`EB_RAW_W-1:0] ped_raw;
+
+  // offset 60
+  wire [`EB_Y_W-1:0] fir_y;
+  wire fir_m5;
+
+  // offset 76
+  wire peak;
+  wire peak_mid;
+  wire [`EB_Y_W-1:0] peak_y;
+  wire sat_now;
+  wire sat_next;
+  wire sat_pulse;
+
+  // offset 78
+  wire dec_id;
+  wire dec_peak;
+  wire dec_sat;
+  wire dec_satpulse;
+  wire dec_mid;
+
+  eb_align #(
+      .SLICE(SLICE)
+  ) u_align (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_lane_data   (s_lane_data),
+      .tag_0         (tag_0),
+      .tag_20        (tag_20),
+      .tag_22        (tag_22),
+      .orbit_length  (orbit_length),
+      .clear_flags   (clear_flags),
+      .clear_counters(clear_counters),
+      .cfg_write     (cfg_write),
+      .cfg_read      (cfg_read),
+      .cfg_addr      (cfg_addr),
+      .cfg_wdata     (cfg_wdata),
+      .cfg_wstrb     (cfg_wstrb),
+      .cfg_rdata     (align_rdata),
+      .al_raw        (al_raw),
+      .al_mask       (al_mask),
+      .lane_locked   (lane_locked),
+      .lane_error    (lane_error),
+      .channel_error (channel_error)
+  );
+
+  eb_playback #(
+      .SLICE(SLICE)
+  ) u_playback (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tag_20         (tag_20),
+      .tag_22         (tag_22),
+      .playback_enable(playback_enable),
+      .playback_length(playback_length),
+      .cfg_write      (cfg_write),
+      .cfg_read       (cfg_read),
+      .cfg_addr       (cfg_addr),
+      .cfg_wdata      (cfg_wdata),
+      .cfg_wstrb      (cfg_wstrb),
+      .cfg_rdata      (playback_rdata),
+      .al_raw         (al_raw),
+      .al_mask        (al_mask),
+      .pb_raw         (pb_raw),
+      .pb_mask        (pb_mask)
+  );
+
+  eb_ped #(
+      .SLICE(SLICE)
+  ) u_ped (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tag_22     (tag_22),
+      .al_raw     (pb_raw),
+      .al_mask    (pb_mask),
+      .cfg_write  (cfg_write),
+      .cfg_read   (cfg_read),
+      .cfg_addr   (cfg_addr),
+      .cfg_wdata  (cfg_wdata),
+      .cfg_wstrb  (cfg_wstrb),
+      .cfg_rdata  (ped_rdata),
+      .ped_d      (ped_d),
+      .ped_mask   (ped_mask),
+      .ped_raw    (ped_raw),
+      .sample_word(sample_word)
+  );
+
+  eb_fir #(
+      .SLICE(SLICE)
+  ) u_fir (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tag_24   (tag_24),
+      .ped_d    (ped_d),
+      .ped_mask (ped_mask),
+      .cfg_write(cfg_write),
+      .cfg_read (cfg_read),
+      .cfg_addr (cfg_addr),
+      .cfg_wdata(cfg_wdata),
+      .cfg_wstrb(cfg_wstrb),
+      .cfg_rdata(fir_rdata),
+      .fir_y    (fir_y),
+      .fir_m5   (fir_m5)
+  );
+
+  eb_sat #(
+      .SLICE(SLICE)
+  ) u_sat (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg_write(cfg_write),
+      .cfg_read (cfg_read),
+      .cfg_addr (cfg_addr),
+      .cfg_wdata(cfg_wdata),
+      .cfg_wstrb(cfg_wstrb),
+      .cfg_rdata(sat_rdata),
+      .tag_24   (tag_24),
+      .ped_raw  (ped_raw),
+      .ped_d    (ped_d),
+      .ped_mask (ped_mask),
+      .sat_code (sat_code),
+      .veto     (veto),
+      .sat_now  (sat_now),
+      .sat_next (sat_next),
+      .sat_pulse(sat_pulse)
+  );
+
+  eb_peak #(
+      .SLICE(SLICE)
+  ) u_peak (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg_write(cfg_write),
+      .cfg_read (cfg_read),
+      .cfg_addr (cfg_addr),
+      .cfg_wdata(cfg_wdata),
+      .cfg_wstrb(cfg_wstrb),
+      .cfg_rdata(peak_rdata),
+      .tag_60   (tag_60),
+      .fir_y    (fir_y),
+      .fir_m5   (fir_m5),
+      .peak     (peak),
+      .peak_mid (peak_mid),
+      .peak_y   (peak_y)
+  );
+
+  eb_decide #(
+      .SLICE(SLICE)
+  ) u_decide (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_write     (cfg_write),
+      .cfg_read      (cfg_read),
+      .cfg_addr      (cfg_addr),
+      .cfg_wdata     (cfg_wdata),
+      .cfg_wstrb     (cfg_wstrb),
+      .cfg_rdata     (decide_rdata),
+      .tag_76        (tag_76),
+      .peak          (peak),
+      .peak_mid      (peak_mid),
+      .peak_y        (peak_y),
+      .sat_now       (sat_now),
+      .sat_next      (sat_next),
+      .sat_pulse     (sat_pulse),
+      .decision_table(decision_table),
+      .veto          (veto),
+      .dec_id        (dec_id),
+      .dec_peak      (dec_peak),
+      .dec_sat       (dec_sat),
+      .dec_satpulse  (dec_satpulse),
+      .dec_mid       (dec_mid)
+  );
+
+  eb_cal #(
+      .SLICE(SLICE)
+  ) u_cal (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_write   (cfg_write),
+      .cfg_read    (cfg_read),
+      .cfg_addr    (cfg_addr),
+      .cfg_wdata   (cfg_wdata),
+      .cfg_wstrb   (cfg_wstrb),
+      .cfg_rdata   (cal_rdata),
+      .tag_60      (tag_60),
+      .tag_78      (tag_78),
+      .fir_y       (fir_y),
+      .dec_id      (dec_id),
+      .dec_peak    (dec_peak),
+      .dec_sat     (dec_sat),
+      .dec_satpulse(dec_satpulse),
+      .dec_mid     (dec_mid),
+      .result_word (result_word),
+      .tower_et    (tower_et)
+  );
+
+  eb_spy #(
+      .SLICE(SLICE)
+  ) u_spy (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tag_22           (tag_22),
+      .tag_24           (tag_24),
+      .tag_79           (tag_79),
+      .sample_word      (sample_word),
+      .result_word      (result_word),
+      .spy_source       (spy_source),
+      .spy_on_accept    (spy_on_accept),
+      .spy_on_test_pulse(spy_on_test_pulse),
+      .spy_post         (spy_post),
+      .spy_trigger      (spy_trigger),
+      .spy_arm          (spy_arm),
+      .acc_valid        (acc_valid),
+      .tp_fire          (tp_fire),
+      .cfg_write        (cfg_write),
+      .cfg_read         (cfg_read),
+      .cfg_addr         (cfg_addr),
+      .cfg_wdata        (cfg_wdata),
+      .cfg_wstrb        (cfg_wstrb),
+      .cfg_rdata        (spy_rdata)
+  );
+
+  // read data, one more register
+  reg [31:0] cfg_rdata_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_rdata_reg <= 32'd0;
+    end else begin
+      cfg_rdata_reg <= align_rdata | ped_rdata | fir_rdata | sat_rdata |
+                       peak_rdata | decide_rdata | cal_rdata | playback_rdata | spy_rdata;
+    end
+  end
+
+  assign cfg_rdata = cfg_rdata_reg;
+
+endmodule

@@ -1,0 +1,453 @@
+// Eyebright-PPR top level. The timing unit makes the tag of the current cycle
+// and the tag chain carries it past every stage. The slices run in lockstep
+// and hand their sample words to the readout and their results to the sums,
+// the framing, the readout and the rate meters. The register block reaches
+// the slices over one configuration bus, whose read data is ORed here.
+`include "eb_defs.vh"
+
+module eb_top #(
+    parameter NUM_SLICES = 16
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire [    NUM_SLICES*`EB_LANE_W-1:0] s_lane_data,
+    input  wire                                 bcr_strobe,
+    input  wire                                 ecr_strobe,
+    input  wire                                 l1a_strobe,
+    input  wire                                 tp_request,
+    output wire                                 tp_fire,
+    output wire [3*NUM_SLICES/4*`EB_LANE_W-1:0] m_tower_data,
+    output wire [  NUM_SLICES/4*`EB_LANE_W-1:0] m_jet_data,
+    output wire                                 m_lane_sof,
+    output wire [               `EB_AXIS_W-1:0] m_axis_tdata,
+    output wire                                 m_axis_tvalid,
+    input  wire                                 m_axis_tready,
+    output wire                                 m_axis_tlast,
+    output wire                                 busy,
+    input  wire [                         15:0] s_axil_awaddr,
+    input  wire                                 s_axil_awvalid,
+    output wire                                 s_axil_awready,
+    input  wire [                         31:0] s_axil_wdata,
+    input  wire [                          3:0] s_axil_wstrb,
+    input  wire                                 s_axil_wvalid,
+    output wire                                 s_axil_wready,
+    output wire [                          1:0] s_axil_bresp,
+    output wire                                 s_axil_bvalid,
+    input  wire                                 s_axil_bready,
+    input  wire [                         15:0] s_axil_araddr,
+    input  wire                                 s_axil_arvalid,
+    output wire                                 s_axil_arready,
+    output wire [                         31:0] s_axil_rdata,
+    output wire [                          1:0] s_axil_rresp,
+    output wire                                 s_axil_rvalid,
+    input  wire                                 s_axil_rready,
+    output wire                                 irq
+);
+
+  localparam TAG_W = `EB_TAG_W;
+  localparam CHAIN_DEPTH = `EB_OFF_FRAME_HEADER;
+
+  // tag chain taps
+  localparam OFF_ALIGN_READ = `EB_ALIGN_READ;
+  localparam OFF_ALIGN_OUT = `EB_OFF_ALIGN_OUT;
+  localparam OFF_PED_OUT = `EB_OFF_PED_OUT;
+  localparam OFF_FIR_OUT = `EB_OFF_FIR_OUT;
+  localparam OFF_ID_IN = `EB_OFF_ID_IN;
+  localparam OFF_DECIDE_OUT = `EB_OFF_DECIDE_OUT;
+  localparam OFF_RESULT_OUT = `EB_OFF_RESULT_OUT;
+  localparam OFF_FRAME_HEADER = `EB_OFF_FRAME_HEADER;
+
+  // timing tag
+  wire [TAG_W-1:0] tag_out;
+  // the units take only the taps at their own offsets
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [(CHAIN_DEPTH+1)*TAG_W-1:0] tag_taps;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [TAG_W-1:0] tag_0 = tag_taps[0+:TAG_W];
+  wire [TAG_W-1:0] tag_20 = tag_taps[OFF_ALIGN_READ*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_22 = tag_taps[OFF_ALIGN_OUT*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_24 = tag_taps[OFF_PED_OUT*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_60 = tag_taps[OFF_FIR_OUT*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_76 = tag_taps[OFF_ID_IN*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_78 = tag_taps[OFF_DECIDE_OUT*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_79 = tag_taps[OFF_RESULT_OUT*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_105 = tag_taps[OFF_FRAME_HEADER*TAG_W+:TAG_W];
+
+  // configuration bus
+  wire cfg_write;
+  wire cfg_read;
+  wire [`EB_CFG_ADDR_W-1:0] cfg_addr;
+  wire [31:0] cfg_wdata;
+  wire [3:0] cfg_wstrb;
+  wire [NUM_SLICES*32-1:0] slice_rdata;
+  reg [31:0] cfg_rdata_reg;
+
+  // shadow settings from the register block
+  wire [`EB_CROSSING_W-1:0] orbit_length;
+  wire [`EB_VETO_W-1:0] veto;
+  wire [`EB_RAW_W-1:0] sat_code;
+  wire [`EB_TABLE_W-1:0] decision_table;
+  wire [`EB_WINDOW_W-1:0] ro_window;
+  wire [`EB_WINDOW_W-1:0] ro_pre;
+  wire [`EB_RO_LATENCY_W-1:0] ro_latency;
+  wire ro_zs;
+  wire [15:0] busy_level;
+  wire [4:0] busy_queue;
+  wire [`EB_CROSSING_W-1:0] tp_crossing;
+  wire [7:0] tp_delay;
+  wire [15:0] tp_count;
+  wire [15:0] tp_spacing;
+
+  wire spy_source;
+  wire spy_on_accept;
+  wire spy_on_test_pulse;
+  wire [7:0] spy_post;
+  wire playback_enable;
+  wire [4:0] playback_length;
+  wire spy_trigger;
+  wire spy_arm;
+
+  // The rate meters sit inside the register block, which also exports their
+  // settings, so these end here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`EB_ET_W-1:0] rate_threshold;
+  wire [15:0] rate_gate;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // commands
+  wire commit_request;
+  wire tp_command;
+  wire clear_flags;
+  wire clear_counters;
+
+  // bunch-pattern port
+  wire bp_req_valid;
+  wire bp_req_ready;
+  wire bp_req_write;
+  wire [6:0] bp_req_addr;
+  wire [31:0] bp_req_wdata;
+  wire [3:0] bp_req_wstrb;
+  wire bp_rsp_valid;
+  wire [31:0] bp_rsp_rdata;
+
+  // accept port
+  wire acc_valid;
+  wire [`EB_EVENT_W-1:0] acc_event;
+  wire [`EB_ECR_COUNT_W-1:0] acc_ecr;
+  wire [`EB_CROSSING_W-1:0] acc_crossing;
+  wire [`EB_INDEX_W-1:0] acc_index;
+  wire acc_test_pulse;
+  wire [`EB_WINDOW_W-1:0] acc_window;
+  wire [`EB_WINDOW_W-1:0] acc_pre;
+  wire [`EB_RO_LATENCY_W-1:0] acc_latency;
+  wire acc_zs;
+
+  // timing status
+  wire [`EB_CROSSING_W-1:0] orbit_length_active;
+  wire timing_synchronized;
+  wire commit_pending;
+  wire commit_holdoff;
+  wire pattern_busy;
+  wire phase_error;
+  wire crossing_error;
+  wire [`EB_ORBIT_COUNT_W-1:0] orbit_count;
+  wire [`EB_EVENT_W-1:0] event_number;
+  wire [`EB_ECR_COUNT_W-1:0] ecr_count;
+
+  // readout status
+  wire overflow;
+  wire accept_lost;
+  wire data_lost;
+  wire event_sent;
+
+  // slice outputs, slice 0 in the low bits
+  wire [NUM_SLICES*`EB_LANE_W-1:0] sample_word;
+  wire [NUM_SLICES*`EB_LANE_W-1:0] result_word;
+  wire [NUM_SLICES*`EB_ET_W-1:0] tower_et;
+  wire [NUM_SLICES-1:0] lane_locked;
+  wire [NUM_SLICES-1:0] lane_error;
+  wire [NUM_SLICES-1:0] channel_error;
+  wire all_lanes_locked = &lane_locked;
+  wire any_lane_error = |lane_error;
+  wire any_channel_error = |channel_error;
+
+  // sums
+  wire [NUM_SLICES*`EB_CHANNELS_PER_SLICE/4*`EB_JET_W-1:0] jet_element;
+  wire [`EB_TOTAL_W-1:0] crossing_total;
+
+  eb_timing u_timing (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .bcr_strobe         (bcr_strobe),
+      .ecr_strobe         (ecr_strobe),
+      .l1a_strobe         (l1a_strobe),
+      .tp_request         (tp_request),
+      .tp_command         (tp_command),
+      .commit_request     (commit_request),
+      .orbit_length       (orbit_length),
+      .tp_crossing        (tp_crossing),
+      .tp_delay           (tp_delay),
+      .tp_count           (tp_count),
+      .tp_spacing         (tp_spacing),
+      .ro_window          (ro_window),
+      .ro_pre             (ro_pre),
+      .ro_latency         (ro_latency),
+      .ro_zs              (ro_zs),
+      .bp_req_valid       (bp_req_valid),
+      .bp_req_ready       (bp_req_ready),
+      .bp_req_write       (bp_req_write),
+      .bp_req_addr        (bp_req_addr),
+      .bp_req_wdata       (bp_req_wdata),
+      .bp_req_wstrb       (bp_req_wstrb),
+      .bp_rsp_valid       (bp_rsp_valid),
+      .bp_rsp_rdata       (bp_rsp_rdata),
+      .tag_out            (tag_out),
+      .tp_fire            (tp_fire),
+      .acc_valid          (acc_valid),
+      .acc_event          (acc_event),
+      .acc_ecr            (acc_ecr),
+      .acc_crossing       (acc_crossing),
+      .acc_index          (acc_index),
+      .acc_test_pulse     (acc_test_pulse),
+      .acc_window         (acc_window),
+      .acc_pre            (acc_pre),
+      .acc_latency        (acc_latency),
+      .acc_zs             (acc_zs),
+      .orbit_length_active(orbit_length_active),
+      .synchronized       (timing_synchronized),
+      .commit_pending     (commit_pending),
+      .commit_holdoff     (commit_holdoff),
+      .pattern_busy       (pattern_busy),
+      .phase_error        (phase_error),
+      .crossing_error     (crossing_error),
+      .orbit_count        (orbit_count),
+      .event_number       (event_number),
+      .ecr_count          (ecr_count)
+  );
+
+  eb_tag_chain #(
+      .DEPTH(CHAIN_DEPTH)
+  ) u_tag_chain (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .tag_in  (tag_out),
+      .tag_taps(tag_taps)
+  );
+
+  genvar s;
+  generate
+    for (s = 0; s < NUM_SLICES; s = s + 1) begin : gen_slice
+      eb_slice #(
+          .SLICE(s)
+      ) u_slice (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .s_lane_data      (s_lane_data[s*`EB_LANE_W+:`EB_LANE_W]),
+          .tag_0            (tag_0),
+          .tag_20           (tag_20),
+          .tag_22           (tag_22),
+          .tag_24           (tag_24),
+          .tag_60           (tag_60),
+          .tag_76           (tag_76),
+          .tag_78           (tag_78),
+          .tag_79           (tag_79),
+          .orbit_length     (orbit_length_active),
+          .clear_flags      (clear_flags),
+          .clear_counters   (clear_counters),
+          .sat_code         (sat_code),
+          .veto             (veto),
+          .decision_table   (decision_table),
+          .spy_source       (spy_source),
+          .spy_on_accept    (spy_on_accept),
+          .spy_on_test_pulse(spy_on_test_pulse),
+          .spy_post         (spy_post),
+          .playback_enable  (playback_enable),
+          .playback_length  (playback_length),
+          .spy_trigger      (spy_trigger),
+          .spy_arm          (spy_arm),
+          .acc_valid        (acc_valid),
+          .tp_fire          (tp_fire),
+          .cfg_write        (cfg_write),
+          .cfg_read         (cfg_read),
+          .cfg_addr         (cfg_addr),
+          .cfg_wdata        (cfg_wdata),
+          .cfg_wstrb        (cfg_wstrb),
+          .cfg_rdata        (slice_rdata[s*32+:32]),
+          .sample_word      (sample_word[s*`EB_LANE_W+:`EB_LANE_W]),
+          .result_word      (result_word[s*`EB_LANE_W+:`EB_LANE_W]),
+          .tower_et         (tower_et[s*`EB_ET_W+:`EB_ET_W]),
+          .lane_locked      (lane_locked[s]),
+          .lane_error       (lane_error[s]),
+          .channel_error    (channel_error[s])
+      );
+    end
+  endgenerate
+
+  // slice read data, third register of the read path
+  reg [31:0] slice_rdata_any;
+  integer slice;
+
+  always @(*) begin
+    slice_rdata_any = 32'd0;
+    for (slice = 0; slice < NUM_SLICES; slice = slice + 1) begin
+      slice_rdata_any = slice_rdata_any | slice_rdata[slice*32+:32];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_rdata_reg <= 32'd0;
+    end else begin
+      cfg_rdata_reg <= slice_rdata_any;
+    end
+  end
+
+  eb_sum #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_sum (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tag_79        (tag_79),
+      .tower_et      (tower_et),
+      .jet_element   (jet_element),
+      .crossing_total(crossing_total)
+  );
+
+  eb_frame #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_frame (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tag_0         (tag_0),
+      .tag_79        (tag_79),
+      .tag_105       (tag_105),
+      .tower_et      (tower_et),
+      .result_word   (result_word),
+      .jet_element   (jet_element),
+      .crossing_total(crossing_total),
+      .m_tower_data  (m_tower_data),
+      .m_jet_data    (m_jet_data),
+      .m_lane_sof    (m_lane_sof)
+  );
+
+  eb_readout #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_readout (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tag_0         (tag_0),
+      .tag_24        (tag_24),
+      .tag_79        (tag_79),
+      .sample_word   (sample_word),
+      .result_word   (result_word),
+      .acc_valid     (acc_valid),
+      .acc_event     (acc_event),
+      .acc_ecr       (acc_ecr),
+      .acc_crossing  (acc_crossing),
+      .acc_index     (acc_index),
+      .acc_test_pulse(acc_test_pulse),
+      .acc_window    (acc_window),
+      .acc_pre       (acc_pre),
+      .acc_latency   (acc_latency),
+      .acc_zs        (acc_zs),
+      .busy_level    (busy_level),
+      .busy_queue    (busy_queue),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tlast  (m_axis_tlast),
+      .busy          (busy),
+      .overflow      (overflow),
+      .accept_lost   (accept_lost),
+      .data_lost     (data_lost),
+      .event_sent    (event_sent)
+  );
+
+  eb_regs #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_regs (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .cfg_write        (cfg_write),
+      .cfg_read         (cfg_read),
+      .cfg_addr         (cfg_addr),
+      .cfg_wdata        (cfg_wdata),
+      .cfg_wstrb        (cfg_wstrb),
+      .cfg_rdata        (cfg_rdata_reg),
+      .orbit_length     (orbit_length),
+      .veto             (veto),
+      .sat_code         (sat_code),
+      .decision_table   (decision_table),
+      .ro_window        (ro_window),
+      .ro_pre           (ro_pre),
+      .ro_latency       (ro_latency),
+      .ro_zs            (ro_zs),
+      .busy_level       (busy_level),
+      .busy_queue       (busy_queue),
+      .tp_crossing      (tp_crossing),
+      .tp_delay         (tp_delay),
+      .tp_count         (tp_count),
+      .tp_spacing       (tp_spacing),
+      .rate_threshold   (rate_threshold),
+      .rate_gate        (rate_gate),
+      .spy_source       (spy_source),
+      .spy_on_accept    (spy_on_accept),
+      .spy_on_test_pulse(spy_on_test_pulse),
+      .spy_post         (spy_post),
+      .playback_enable  (playback_enable),
+      .playback_length  (playback_length),
+      .commit_request   (commit_request),
+      .tp_command       (tp_command),
+      .spy_trigger      (spy_trigger),
+      .spy_arm          (spy_arm),
+      .clear_flags      (clear_flags),
+      .clear_counters   (clear_counters),
+      .bp_req_valid     (bp_req_valid),
+      .bp_req_ready     (bp_req_ready),
+      .bp_req_write     (bp_req_write),
+      .bp_req_addr      (bp_req_addr),
+      .bp_req_wdata     (bp_req_wdata),
+      .bp_req_wstrb     (bp_req_wstrb),
+      .bp_rsp_valid     (bp_rsp_valid),
+      .bp_rsp_rdata     (bp_rsp_rdata),
+      .synchronized     (timing_synchronized),
+      .busy             (busy),
+      .all_lanes_locked (all_lanes_locked),
+      .commit_pending   (commit_pending),
+      .commit_holdoff   (commit_holdoff),
+      .pattern_busy     (pattern_busy),
+      .phase_error      (phase_error),
+      .crossing_error   (crossing_error),
+      .overflow         (overflow),
+      .accept_lost      (accept_lost),
+      .data_lost        (data_lost),
+      .event_sent       (event_sent),
+      .any_lane_error   (any_lane_error),
+      .any_channel_error(any_channel_error),
+      .orbit_count      (orbit_count),
+      .event_number     (event_number),
+      .ecr_count        (ecr_count),
+      .tower_et         (tower_et),
+      .tag_79           (tag_79),
+      .irq              (irq)
+  );
+
+endmodule
