@@ -25,3 +25,26 @@ test-poppy: $$(test.$(POPPY_TEST).deps)
 	  $(call file_args,$(build.$(test.$(POPPY_TEST).build).files)) \
 	  --top $(build.$(test.$(POPPY_TEST).build).top) --seed $(POPPY_SEED) $(test.$(POPPY_TEST).args)
 	@dv/scripts/summarize.sh poppy $(BUILD)/poppy $(POPPY_TEST)
+
+# Synthesis, layout, equivalence and gate-level runs for syn/syn.mk
+
+LAYPNR ?= /usr/local/bin/laypnr
+SYNTH_THREADS ?= 4
+PNR_CORES ?= 4
+
+# $(call synth_command,NAME,TOP,PARAMETERS,FILE_LIST,SDC,OUT_DIR)
+synth_command = tools/run_synth.sh --name $(1) --top $(2) --params '$(3)' --files $(4) \
+  --sdc $(5) --out $(6) --period $(CLOCK_PERIOD_PS) --libs '$(SYNTH_LIBS)' \
+  --models '$(MACRO_MODELS)' --threads $(SYNTH_THREADS)
+
+# $(call equivalence_command,TOP,PARAMETERS,FILE_LIST,NETLIST,STAGES,DIR)
+equivalence_command = tools/run_eqcheck.sh --top $(1) --params '$(2)' --files $(3) \
+  --models '$(MACRO_MODELS)' --netlist $(4) --stages $(5) --libs '$(SLOW_LIBS)' --dir $(6)
+
+# $(call gate_sim_command,TOP,NETLIST,DIR)
+gate_sim_command = tools/run_gate_sim.sh --top $(1) --netlist $(2) --cells '$(CELL_MODELS)' \
+  --models '$(MACRO_MODELS)' --dir $(3)
+
+# $(call pnr_command,NAME,TOP,NETLIST,DIR)
+pnr_command = tools/run_pnr.sh --name $(1) --top $(2) --netlist $(3) --config $(PNR_CONFIG) \
+  --signoff $(PNR_SIGNOFF) --check $(PNR_CHECK) --dir $(4) --cores $(PNR_CORES) --laypnr $(LAYPNR)
