@@ -37,6 +37,7 @@ all: lint test elab
 
 include dv/sim.mk
 include tools/tools.mk
+include syn/syn.mk
 
 # lint
 

@@ -1,0 +1,48 @@
+# Layout of one block in OpenROAD-flow-scripts. The make call names the
+# block (DESIGN_NAME, FLOW_VARIANT) and hands in its netlist.
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= eb_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+export SDC_FILE = $(abspath $(SYN_DIR)eb_top.sdc)
+export VERILOG_FILES ?= $(SYNTH_NETLIST_FILES)
+
+# RAM macros
+MACRO_NAMES := fakeregfile_128x64 fakeram7_256x256 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_HOME)/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_HOME)/asap7/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# The macros have a hundred or more pins on one edge, on M4. With a halo of
+# 2 um the router left spacing and end-of-line faults at those pins
+# (eb_align), which 10 um cleared.
+export MACRO_PLACE_HALO = 10 10
+
+# Slow corner for optimisation, and both corners for timing. The macro
+# models have one corner only, so they serve in both.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
+core_utilization.default := 45
+
+# eb_tag_chain brings every tap out as a port, so the pins set its die. In
+# the units with RAM macros, the macros and their halos set it.
+core_utilization.eb_tag_chain := 12
+core_utilization.eb_timing := 18
+core_utilization.eb_align := 15
+core_utilization.eb_readout := 20
+
+export CORE_UTILIZATION ?= $(or $(core_utilization.$(DESIGN_NAME)),$(core_utilization.default))
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# timing repair
+export SETUP_SLACK_MARGIN = 0
+export HOLD_SLACK_MARGIN = 5
+export TNS_END_PERCENT = 100
