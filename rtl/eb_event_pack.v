@@ -122,7 +122,8 @@ module eb_event_pack (
   assign pack_beat     = line_pop;
 
   assign m_axis_tdata  = fifo_entry_reg[0][`EB_AXIS_W-1:0];
-  assign m_axis_tlast  = fifo_entry_reg[0][`EB_AXIS_W];
+  // The FIFO words have no reset, so TLAST is qualified to be known after reset.
+  assign m_axis_tlast  = m_axis_tvalid & fifo_entry_reg[0][`EB_AXIS_W];
   assign m_axis_tvalid = (fifo_count_reg != 3'd0);
 
 endmodule

@@ -110,15 +110,21 @@ module eb_frame #(
     end
   end
 
-  // gather banks
-  reg [CHANNELS*ET_W-1:0] tower_bank_reg[0:1];
+  // Two plain vectors rather than a two-word array, so that synthesis does not
+  // take the 4,800 bits of the large build for a memory.
+  reg [CHANNELS*ET_W-1:0] tower_bank0_reg;
+  reg [CHANNELS*ET_W-1:0] tower_bank1_reg;
   reg [TOWER_LANES*TOWER_FLAGS-1:0] tower_flag_reg[0:1];
   reg [JET_LANES-1:0] jet_mid_reg[0:1];
 
   always @(posedge clk) begin
     for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
       if (gather_hot[channel%PHASES]) begin
-        tower_bank_reg[gather_bank][channel*ET_W+:ET_W] <= tower_et[(channel/PHASES)*ET_W+:ET_W];
+        if (gather_bank) begin
+          tower_bank1_reg[channel*ET_W+:ET_W] <= tower_et[(channel/PHASES)*ET_W+:ET_W];
+        end else begin
+          tower_bank0_reg[channel*ET_W+:ET_W] <= tower_et[(channel/PHASES)*ET_W+:ET_W];
+        end
       end
     end
     if (gather_first) begin
@@ -157,7 +163,7 @@ module eb_frame #(
   );
 
   // payloads from the bank of the frame's crossing
-  wire [CHANNELS*ET_W-1:0] frame_towers = tower_bank_reg[frame_bank];
+  wire [CHANNELS*ET_W-1:0] frame_towers = frame_bank ? tower_bank1_reg : tower_bank0_reg;
   wire [TOWER_LANES*TOWER_FLAGS-1:0] frame_tower_flags = tower_flag_reg[frame_bank];
   wire [JET_LANES-1:0] frame_jet_mid = jet_mid_reg[frame_bank];
   wire total_full = (crossing_total == `EB_TOTAL_MAX);
