@@ -1,0 +1,2047 @@
+/* Eyebright-PPR transaction-level reference model */
+#include "eb_model.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define MAX_SLICES 16
+#define MAX_CHANNELS 240
+#define PHASES 15
+#define CROSSING_RING 512
+#define TIMING_RING 64
+#define ALIGN_DEPTH 32
+#define FRAME_RING 16
+#define FRAME_WORDS 15
+#define MESSAGE_SIZE 16384
+
+/* Register map */
+#define A_ID 0x0000
+#define A_COMMIT 0x0004
+#define A_STATUS 0x0008
+#define A_STICKY 0x000C
+#define A_IRQ_ENABLE 0x0010
+#define A_COMMAND 0x0014
+#define A_ORBIT_COUNT 0x0018
+#define A_EVENT_NUMBER 0x001C
+#define A_OVERFLOW_COUNT 0x0020
+#define A_DATA_LOST_COUNT 0x0024
+#define A_EVENT_COUNT 0x0028
+#define A_GLOBAL_FIRST 0x0040
+#define A_PATTERN 0x1000
+#define A_RATE 0x3000
+#define A_CHANNEL 0x4000
+
+enum {
+    G_ORBIT_LENGTH,
+    G_VETO,
+    G_SAT_CODE,
+    G_DECISION_TABLE,
+    G_READOUT,
+    G_BUSY,
+    G_TP_CONFIG,
+    G_TP_REPEAT,
+    G_RATE,
+    G_SPY,
+    G_PLAYBACK,
+    NUM_GLOBALS
+};
+
+/* Spy and playback addresses: channel 14 or 15 steps to channel 0 of the next crossing */
+static uint32_t memory_address_step(uint32_t address) {
+    uint32_t crossing = (address >> 4) & 0x1F;
+    uint32_t channel = address & 0xF;
+    if (channel >= 14) return ((crossing + 1) & 0x1F) << 4;
+    return (crossing << 4) | (channel + 1);
+}
+
+static const uint32_t global_fields[NUM_GLOBALS] = {
+    0x00000FFF, 0x0000000F, 0x00003FFF, 0xFFFFFFFF, 0x00017F77, 0x001FFFFF,
+    0x00FF0FFF, 0xFFFFFFFF, 0xFFFF03FF, 0x0000FF07, 0x00001F01,
+};
+
+/* Channel block words */
+enum {
+    W_ALIGN = 0,
+    W_PED_CONFIG = 1,
+    W_PED_LOAD = 2,
+    W_PED_VALUE = 3,
+    W_PED_AVERAGE = 4,
+    W_COEF01 = 5,
+    W_COEF23 = 6,
+    W_COEF4 = 7,
+    W_PEAK_THR = 8,
+    W_SAT_THR = 9,
+    W_RANGE_THR = 10,
+    W_CAL = 11,
+    W_NOISE_CUT = 12,
+    W_ZS_THR = 13,
+    W_CH_STATUS = 15
+};
+
+static const uint32_t channel_fields[16] = {
+    0x0000010F, 0x0001FF07, 0x00003FFF, 0, 0, 0x03FF03FF, 0x03FF03FF, 0x000F03FF,
+    0x0000FFFF, 0x3FFF3FFF, 0xFFFFFFFF, 0x0FFFFFFF, 0x000003FF, 0x00003FFF, 0, 0,
+};
+
+enum { LANE_UNLOCKED = 0, LANE_CHECK = 1, LANE_LOCKED = 2 };
+
+typedef struct {
+    uint32_t global[NUM_GLOBALS];
+    uint32_t channel[MAX_CHANNELS][16];
+    uint32_t pattern[128];
+    uint8_t load_armed[MAX_CHANNELS];
+} config_t;
+
+typedef struct {
+    int64_t seq;
+    uint16_t raw;
+    uint8_t mask;
+} slot_t;
+
+typedef struct {
+    int state;
+    int skew;
+    int have_skew;
+    int64_t count;
+    int64_t expect;
+    uint32_t parity_errors;
+    uint32_t marker_errors;
+    int sticky;
+    int64_t sticky_set;
+    int64_t last_change;
+    slot_t slot[ALIGN_DEPTH][PHASES];
+} lane_t;
+
+typedef struct {
+    int64_t seq;
+    int64_t t0;
+    int crossing;
+    int index;
+    int empty;
+    int commit;
+    int test_pulse;
+    int sync;
+    int processed;
+    int resulted;
+    uint16_t raw[MAX_CHANNELS];
+    uint8_t mask[MAX_CHANNELS];
+    int32_t d[MAX_CHANNELS];
+    uint8_t satsample[MAX_CHANNELS];
+    uint8_t sat[MAX_CHANNELS];
+    int32_t y[MAX_CHANNELS];
+    uint8_t peak[MAX_CHANNELS];
+    uint16_t sample[MAX_CHANNELS];
+    uint16_t result[MAX_CHANNELS];
+    uint16_t tower[MAX_CHANNELS];
+} crossing_t;
+
+typedef struct {
+    int64_t start;
+    uint16_t word[MAX_SLICES][FRAME_WORDS];
+} frame_t;
+
+enum { ACC_PENDING, ACC_QUEUED, ACC_OVERFLOW, ACC_LOST };
+
+typedef struct {
+    int64_t cycle;
+    int64_t seq;
+    int crossing;
+    int index;
+    uint32_t event;
+    int ecr;
+    int test_pulse;
+    int window;
+    int pre;
+    int latency;
+    int zs;
+    int64_t central;
+    int data_lost_required;
+    uint16_t *expect;
+    uint8_t *pass;
+    int status;
+    int run;
+    int run_count;
+    int stall_epoch;
+    int64_t first_beat;
+    int64_t last_beat;
+} accept_t;
+
+typedef struct {
+    int64_t seq;
+    int phase;
+    int valid;
+    int pattern_wait; /* from phase 8 of the last crossing of an orbit */
+} timing_t;
+
+
+struct eb_model {
+    int slices;
+    int channels;
+    int tower_lanes;
+    int jet_lanes;
+
+    int64_t cycle;
+    int started;
+    int in_reset;
+    int reset_first;
+    int64_t reset_t0;
+
+    /* timing unit */
+    int phase;
+    int crossing;
+    int64_t seq;
+    int synchronized;
+    int sync_next;
+    int force_zero;
+    uint32_t orbit_count;
+    uint32_t event_number;
+    uint32_t ecr_count;
+    uint32_t sticky;
+    uint32_t irq_enable;
+    int64_t irq_enable_change;
+    int64_t sync_change;
+    int64_t sticky_change;
+    int64_t orbit_change;
+    int64_t event_change;
+    timing_t timing[TIMING_RING];
+
+    /* configuration */
+    config_t shadow;
+    config_t active;
+    config_t previous;
+    int64_t active_from;
+    int commit_pending;
+    int64_t commit_request;
+    int64_t commit_change;
+    int64_t holdoff_from;
+    int64_t pattern_from;
+
+    /* test pulses */
+    int tp_running;
+    int tp_fires;
+    uint32_t tp_next_orbit;
+    int64_t tp_accepts[64];
+    int tp_accept_count;
+    int64_t tp_fire_cycle;
+
+    /* lanes and channels */
+    lane_t lane[MAX_SLICES];
+    uint8_t channel_flag[MAX_CHANNELS];
+    int64_t channel_flag_set[MAX_CHANNELS];
+    int64_t channel_unmask[MAX_CHANNELS];
+    int64_t channel_change[MAX_CHANNELS];
+    int64_t last_arrival[MAX_CHANNELS];
+    int32_t pedestal[MAX_CHANNELS];
+    int32_t average[MAX_CHANNELS];
+    int sat_veto[MAX_CHANNELS];
+    uint8_t sat_carry[MAX_CHANNELS];
+    int final_veto[MAX_CHANNELS];
+    uint16_t playback[MAX_SLICES][512];
+    uint32_t playback_addr[MAX_SLICES];
+    uint32_t spy_addr[MAX_SLICES];
+
+    crossing_t *ring;
+
+    /* output lanes */
+    frame_t frames[FRAME_RING];
+    int frame_head;
+    int frame_count;
+    uint16_t lane_out[MAX_SLICES];
+    int sof_out;
+    int lanes_defined;
+    int64_t lanes_free_until;
+
+    /* readout */
+    accept_t *accepts;
+    int accept_count;
+    int accept_capacity;
+    int accept_head;
+    int next_run;
+    int lost_since_event;
+
+    /* readout counters and sticky bits 2 to 4, known once every accept is resolved */
+    uint32_t events_sent;
+    uint32_t overflow_counted;
+    uint32_t data_lost_sent;
+    int64_t counters_cleared;
+    int readout_sticky[5];
+    int readout_unknown[5];
+    int64_t readout_sticky_cleared[5];
+    int64_t readout_change;
+    int stall;
+    int stall_epoch;
+    uint64_t *beats;
+    int beat_count;
+    int beat_capacity;
+    int64_t beat_first;
+
+    int clear_offset;
+    int verbose;
+
+    int64_t stat[16];
+    char message[MESSAGE_SIZE];
+    int message_length;
+};
+
+/* Messages */
+static void say(eb_model *m, const char *format, ...) {
+    va_list args;
+    if (m->message_length >= MESSAGE_SIZE - 2) return;
+    va_start(args, format);
+    int n = vsnprintf(m->message + m->message_length, MESSAGE_SIZE - m->message_length - 1,
+                      format, args);
+    va_end(args);
+    if (n < 0) return;
+    m->message_length += n;
+    if (m->message_length > MESSAGE_SIZE - 2) m->message_length = MESSAGE_SIZE - 2;
+    m->message[m->message_length++] = '\n';
+    m->message[m->message_length] = 0;
+}
+
+static void mismatch(eb_model *m, const char *format, ...) {
+    char text[2048];
+    va_list args;
+    va_start(args, format);
+    vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    m->stat[EB_STAT_MISMATCHES]++;
+    say(m, "mismatch @%lld: %s", (long long)m->cycle, text);
+}
+
+static void ambiguous(eb_model *m, const char *format, ...) {
+    char text[1024];
+    va_list args;
+    va_start(args, format);
+    vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    m->stat[EB_STAT_AMBIGUOUS]++;
+    say(m, "note @%lld: %s", (long long)m->cycle, text);
+}
+
+static void clear_message(eb_model *m) {
+    m->message_length = 0;
+    m->message[0] = 0;
+}
+
+/* Arithmetic helpers */
+static int32_t sign_extend(uint32_t value, int bits) {
+    uint32_t sign = 1u << (bits - 1);
+    value &= (1u << bits) - 1;
+    return (int32_t)(value ^ sign) - (int32_t)sign;
+}
+
+static int64_t shift_floor(int64_t value, int shift) {
+    if (value >= 0) return value >> shift;
+    return -((-value + ((int64_t)1 << shift) - 1) >> shift);
+}
+
+static int parity_odd(uint32_t word) {
+    word &= 0xFFFF;
+    word ^= word >> 8;
+    word ^= word >> 4;
+    word ^= word >> 2;
+    word ^= word >> 1;
+    return word & 1;
+}
+
+uint16_t eb_model_crc16(const uint16_t *words, int n) {
+    uint16_t crc = 0xFFFF;
+    for (int i = 0; i < n; i++) {
+        for (int b = 15; b >= 0; b--) {
+            int in = (words[i] >> b) & 1;
+            int top = (crc >> 15) & 1;
+            crc = (uint16_t)(crc << 1);
+            if (in ^ top) crc ^= 0x1021;
+        }
+    }
+    return crc;
+}
+
+static int64_t fir_sum(const int32_t coef[5], int32_t d0, int32_t d1, int32_t d2, int32_t d3,
+                       int32_t d4) {
+    /* d0 is the newest sample d[n+2], d4 the oldest d[n-2] */
+    return (int64_t)coef[0] * d0 + (int64_t)coef[1] * d1 + (int64_t)coef[2] * d2 +
+           (int64_t)coef[3] * d3 + (int64_t)coef[4] * d4;
+}
+
+static int32_t fir_output(int64_t sum, int drop) {
+    int64_t value = shift_floor(sum, drop);
+    if (value < 0) value = 0;
+    if (value > 65535) value = 65535;
+    return (int32_t)value;
+}
+
+void eb_model_fir(const int32_t *coef, int drop, const int32_t *d, int n, int64_t *sum,
+                  int32_t *y) {
+    for (int i = 0; i < n; i++) {
+        int32_t tap[5];
+        for (int k = 0; k < 5; k++) tap[k] = (i - k >= 0) ? d[i - k] : 0;
+        int64_t s = fir_sum(coef, tap[0], tap[1], tap[2], tap[3], tap[4]);
+        if (sum) sum[i] = s;
+        if (y) y[i] = fir_output(s, drop);
+    }
+}
+
+/* Configuration */
+static void config_defaults(eb_model *m, config_t *c) {
+    memset(c, 0, sizeof *c);
+    c->global[G_ORBIT_LENGTH] = 3563;
+    c->global[G_VETO] = 2;
+    c->global[G_SAT_CODE] = 16383;
+    c->global[G_DECISION_TABLE] = 0xCCF0F0F0u;
+    c->global[G_READOUT] = 5 | (2 << 4) | (40 << 8);
+    c->global[G_BUSY] = (uint32_t)(m->slices * 512 * 3 / 4) | (12u << 16);
+    c->global[G_RATE] = 1 | (1u << 16);
+    c->global[G_SPY] = 16u << 8;
+    for (int g = 0; g < MAX_CHANNELS; g++) {
+        c->channel[g][W_COEF23] = 1;
+        c->channel[g][W_CAL] = 256u << 16;
+    }
+}
+
+static const config_t *config_at(const eb_model *m, int64_t seq) {
+    return seq >= m->active_from ? &m->active : &m->previous;
+}
+
+static int orbit_length(const config_t *c) {
+    int value = (int)(c->global[G_ORBIT_LENGTH] & 0xFFF);
+    if (value < 31) value = 31;
+    return value + 1;
+}
+
+static void readout_settings(const config_t *c, int *window, int *pre, int *latency, int *zs) {
+    uint32_t r = c->global[G_READOUT];
+    int w = (int)(r & 7);
+    int p = (int)((r >> 4) & 7);
+    int l = (int)((r >> 8) & 0x7F);
+    if (w == 0) w = 1;
+    if (p > w - 1) p = w - 1;
+    if (l < 16) l = 16;
+    if (l > 80) l = 80;
+    *window = w;
+    *pre = p;
+    *latency = l;
+    *zs = (int)((r >> 16) & 1);
+}
+
+/* Crossing records */
+static crossing_t *record(eb_model *m, int64_t seq) {
+    return &m->ring[(uint64_t)seq & (CROSSING_RING - 1)];
+}
+
+static const crossing_t *record_if(const eb_model *m, int64_t seq) {
+    const crossing_t *r = &m->ring[(uint64_t)seq & (CROSSING_RING - 1)];
+    return r->seq == seq ? r : NULL;
+}
+
+/* Reset */
+static void free_accepts(eb_model *m) {
+    for (int i = 0; i < m->accept_count; i++) {
+        free(m->accepts[i].expect);
+        free(m->accepts[i].pass);
+    }
+    m->accept_count = 0;
+    m->accept_head = 0;
+}
+
+static void reset_state(eb_model *m) {
+    m->phase = 0;
+    m->crossing = 0;
+    m->seq = -1;
+    m->synchronized = 0;
+    m->sync_next = 0;
+    m->force_zero = 0;
+    m->orbit_count = 0;
+    m->event_number = 0;
+    m->ecr_count = 0;
+    m->sticky = 0;
+    m->irq_enable = 0;
+    m->irq_enable_change = m->cycle;
+    m->sync_change = m->cycle;
+    m->sticky_change = m->cycle;
+    m->orbit_change = m->cycle;
+    m->event_change = m->cycle;
+    memset(m->timing, 0, sizeof m->timing);
+
+    config_defaults(m, &m->shadow);
+    config_defaults(m, &m->active);
+    config_defaults(m, &m->previous);
+    m->active_from = 0;
+    m->commit_pending = 0;
+    m->commit_request = -1000000;
+    m->commit_change = m->cycle;
+    m->holdoff_from = -1000000;
+    m->pattern_from = m->cycle + 1;
+
+    m->tp_running = 0;
+    m->tp_fires = 0;
+    m->tp_accept_count = 0;
+    m->tp_fire_cycle = -1;
+
+    memset(m->lane, 0, sizeof m->lane);
+    for (int s = 0; s < MAX_SLICES; s++) {
+        for (int x = 0; x < ALIGN_DEPTH; x++)
+            for (int c = 0; c < PHASES; c++) m->lane[s].slot[x][c].seq = -1000000;
+        m->lane[s].last_change = m->cycle;
+    }
+    memset(m->channel_flag, 0, sizeof m->channel_flag);
+    for (int g = 0; g < MAX_CHANNELS; g++) {
+        m->channel_flag_set[g] = -1000000;
+        m->channel_unmask[g] = 0;
+        m->channel_change[g] = m->cycle;
+        m->last_arrival[g] = -1000000;
+    }
+    memset(m->pedestal, 0, sizeof m->pedestal);
+    memset(m->average, 0, sizeof m->average);
+    memset(m->sat_veto, 0, sizeof m->sat_veto);
+    memset(m->sat_carry, 0, sizeof m->sat_carry);
+    memset(m->final_veto, 0, sizeof m->final_veto);
+    memset(m->playback_addr, 0, sizeof m->playback_addr);
+    memset(m->spy_addr, 0, sizeof m->spy_addr);
+
+    memset(m->ring, 0, sizeof(crossing_t) * CROSSING_RING);
+    for (int i = 0; i < CROSSING_RING; i++) m->ring[i].seq = -1000000;
+    for (int i = 1; i <= 8; i++) {
+        crossing_t *r = record(m, -i);
+        memset(r, 0, sizeof *r);
+        r->seq = -i;
+        r->t0 = -1;
+        r->processed = 1;
+        r->resulted = 1;
+    }
+
+    m->frame_head = 0;
+    m->frame_count = 0;
+    m->lanes_free_until = 0;
+
+    free_accepts(m);
+    m->next_run = 0;
+    m->lost_since_event = 0;
+    m->events_sent = 0;
+    m->overflow_counted = 0;
+    m->data_lost_sent = 0;
+    m->counters_cleared = -1000000;
+    memset(m->readout_sticky, 0, sizeof m->readout_sticky);
+    memset(m->readout_unknown, 0, sizeof m->readout_unknown);
+    for (int b = 0; b < 5; b++) m->readout_sticky_cleared[b] = -1000000;
+    m->readout_change = m->cycle;
+    m->beat_count = 0;
+}
+
+/* Output frames */
+typedef struct {
+    uint16_t *word;
+    int position;
+} packer_t;
+
+static void pack_bits(packer_t *p, uint32_t value, int bits) {
+    for (int b = bits - 1; b >= 0; b--) {
+        int bit = (value >> b) & 1;
+        int word = 1 + (207 - p->position) / 16;
+        int offset = 15 - (207 - p->position) % 16;
+        if (bit) p->word[word] |= (uint16_t)(1u << offset);
+        p->position--;
+    }
+}
+
+static void schedule_frame(eb_model *m, int64_t start, uint16_t words[][FRAME_WORDS]) {
+    if (m->frame_count == FRAME_RING) {
+        m->frame_head = (m->frame_head + 1) % FRAME_RING;
+        m->frame_count--;
+    }
+    frame_t *f = &m->frames[(m->frame_head + m->frame_count) % FRAME_RING];
+    f->start = start;
+    memcpy(f->word, words, sizeof f->word);
+    m->frame_count++;
+}
+
+static void not_valid_frame(eb_model *m, uint16_t words[][FRAME_WORDS]) {
+    memset(words, 0, sizeof(uint16_t) * MAX_SLICES * FRAME_WORDS);
+    for (int lane = 0; lane < m->tower_lanes + m->jet_lanes; lane++) {
+        words[lane][0] = 0x0008;
+        words[lane][14] = eb_model_crc16(words[lane], 14);
+    }
+}
+
+static void build_frame(eb_model *m, const crossing_t *r, uint16_t words[][FRAME_WORDS]) {
+    int jets = m->channels / 4;
+    uint32_t jet[MAX_CHANNELS / 4];
+    uint32_t total = 0;
+    int total_saturated = 0;
+    uint16_t header = (uint16_t)(((r->crossing & 0xFFF) << 4) | ((!r->sync) << 3) |
+                                 (r->test_pulse << 2) | (r->empty << 1) | r->commit);
+
+    memset(words, 0, sizeof(uint16_t) * MAX_SLICES * FRAME_WORDS);
+
+    for (int k = 0; k < jets; k++) {
+        uint32_t sum = 0;
+        int saturated = 0;
+        for (int i = 0; i < 4; i++) {
+            uint16_t tower = r->tower[4 * k + i];
+            sum += tower;
+            if (tower == 1023) saturated = 1;
+        }
+        jet[k] = saturated ? 4095 : sum;
+        if (jet[k] == 4095) total_saturated = 1;
+        total += jet[k];
+    }
+    total = total_saturated ? 0xFFFFFF : (total & 0xFFFFFF);
+
+    for (int t = 0; t < m->tower_lanes; t++) {
+        packer_t p = {words[t], 207};
+        int any_mid = 0, any_sat = 0, any_id = 0;
+        words[t][0] = header;
+        if (r->sync) {
+            for (int i = 0; i < 20; i++) {
+                int g = 20 * t + i;
+                uint16_t result = r->result[g];
+                pack_bits(&p, r->tower[g], 10);
+                if ((result >> 14) & 1) any_mid = 1;
+                if (((result >> 10) & 1) && ((result >> 13) & 1)) any_sat = 1;
+                if ((result >> 10) & 1) any_id = 1;
+            }
+            pack_bits(&p, (uint32_t)((any_mid << 7) | (any_sat << 6) | (any_id << 5)), 8);
+        }
+        words[t][14] = eb_model_crc16(words[t], 14);
+    }
+
+    for (int j = 0; j < m->jet_lanes; j++) {
+        int lane = m->tower_lanes + j;
+        packer_t p = {words[lane], 207};
+        int any_mid = 0, any_jet_saturated = 0;
+        words[lane][0] = header;
+        if (r->sync) {
+            for (int e = 0; e < 15; e++) {
+                pack_bits(&p, jet[15 * j + e], 12);
+                if (jet[15 * j + e] == 4095) any_jet_saturated = 1;
+            }
+            for (int g = 60 * j; g < 60 * j + 60; g++)
+                if ((r->result[g] >> 14) & 1) any_mid = 1;
+            pack_bits(&p, total, 24);
+            pack_bits(&p, (uint32_t)((any_mid << 3) | (any_jet_saturated << 2) |
+                                     ((total == 0xFFFFFF) << 1)),
+                      4);
+        }
+        words[lane][14] = eb_model_crc16(words[lane], 14);
+    }
+}
+
+/* Slice processing of crossing seq, run at the start of crossing seq + 2 */
+static void process_crossing(eb_model *m, int64_t seq) {
+    crossing_t *r = record(m, seq);
+    crossing_t *r1 = record(m, seq - 1);
+    crossing_t *r2 = record(m, seq - 2);
+    crossing_t *r3 = record(m, seq - 3);
+    crossing_t *r4 = record(m, seq - 4);
+    const config_t *c0 = config_at(m, seq);
+    int playback = (int)(c0->global[G_PLAYBACK] & 1);
+    int playback_length = (int)((c0->global[G_PLAYBACK] >> 8) & 31) + 1;
+    uint32_t sat_code = c0->global[G_SAT_CODE] & 0x3FFF;
+    int veto = (int)(c0->global[G_VETO] & 15);
+    int load_now = (seq == m->active_from) && seq >= 0;
+
+    /* aligned word, pedestal, sample word, saturation starts */
+    for (int g = 0; g < m->channels; g++) {
+        int s = g / PHASES, c = g % PHASES;
+        const uint32_t *cw = c0->channel[g];
+        int delay = (int)(cw[W_ALIGN] & 15);
+        int software_mask = (int)((cw[W_ALIGN] >> 8) & 1);
+        uint16_t raw = 0;
+        int mask = 1;
+
+        if (playback) {
+            uint16_t word = m->playback[s][((r->crossing % playback_length) << 4) | c];
+            raw = word & 0x3FFF;
+            mask = (word >> 14) & 1;
+        } else {
+            int64_t source = seq - delay;
+            const slot_t *slot = &m->lane[s].slot[(uint64_t)source & (ALIGN_DEPTH - 1)][c];
+            if (source >= 0 && slot->seq == source) {
+                raw = slot->raw;
+                mask = slot->mask;
+            }
+        }
+        if (software_mask) mask = 1;
+
+        if (load_now && c0->load_armed[g]) {
+            m->pedestal[g] = (int32_t)(cw[W_PED_LOAD] & 0x3FFF);
+            m->average[g] = m->pedestal[g] * 256;
+        }
+        r->raw[g] = raw;
+        r->mask[g] = (uint8_t)mask;
+        r->d[g] = mask ? 0 : (int32_t)raw - m->pedestal[g];
+
+        uint32_t ped = cw[W_PED_CONFIG];
+        if (((ped >> 16) & 1) && r->empty && !mask) {
+            int k = (int)(ped & 7);
+            int32_t band = (int32_t)((ped >> 8) & 0xFF);
+            int64_t a = m->average[g];
+            a = a + shift_floor((int64_t)256 * raw - a, k);
+            m->average[g] = (int32_t)a;
+            if (a - 256 * (int64_t)m->pedestal[g] > 256 * (int64_t)band)
+                m->pedestal[g]++;
+            else if (a - 256 * (int64_t)m->pedestal[g] < -256 * (int64_t)band)
+                m->pedestal[g]--;
+        }
+
+        uint32_t zs_threshold = cw[W_ZS_THR] & 0x3FFF;
+        r->sample[g] = (uint16_t)(raw | (mask << 14) | ((raw >= zs_threshold) << 15));
+
+        r->satsample[g] = (uint8_t)(!mask && raw >= sat_code);
+        int sat_now = m->sat_carry[g];
+        m->sat_carry[g] = 0;
+        if (r->satsample[g] && !r1->satsample[g] && m->sat_veto[g] == 0) {
+            int32_t low = (int32_t)(cw[W_SAT_THR] & 0x3FFF);
+            int32_t high = (int32_t)((cw[W_SAT_THR] >> 16) & 0x3FFF);
+            if (r1->d[g] > high && r2->d[g] > low)
+                sat_now = 1;
+            else
+                m->sat_carry[g] = 1;
+            m->sat_veto[g] = veto;
+        } else if (m->sat_veto[g] > 0) {
+            m->sat_veto[g]--;
+        }
+        r->sat[g] = (uint8_t)sat_now;
+    }
+    r->processed = 1;
+
+    /* filter output y[seq-2] with the coefficients in force at seq */
+    for (int g = 0; g < m->channels; g++) {
+        const uint32_t *cw = c0->channel[g];
+        int32_t coef[5] = {
+            sign_extend(cw[W_COEF01], 10),       sign_extend(cw[W_COEF01] >> 16, 10),
+            sign_extend(cw[W_COEF23], 10),       sign_extend(cw[W_COEF23] >> 16, 10),
+            sign_extend(cw[W_COEF4], 10),
+        };
+        int drop = (int)((cw[W_COEF4] >> 16) & 15);
+        int64_t sum = fir_sum(coef, r->d[g], r1->d[g], r2->d[g], r3->d[g], r4->d[g]);
+        r2->y[g] = fir_output(sum, drop);
+    }
+
+    /* peak of seq-3 with the threshold in force at seq-2 */
+    if (seq - 3 < 0) return;
+    {
+        const config_t *cp = config_at(m, seq - 2);
+        crossing_t *r5 = record(m, seq - 5);
+        crossing_t *r6 = record(m, seq - 6);
+        const config_t *cd = config_at(m, seq - 3);
+        uint32_t table = cd->global[G_DECISION_TABLE];
+        int final_veto = (int)(cd->global[G_VETO] & 15);
+
+        for (int g = 0; g < m->channels; g++) {
+            int32_t y = r3->y[g];
+            uint32_t threshold = cp->channel[g][W_PEAK_THR] & 0xFFFF;
+            int peak = (y > r4->y[g]) && (y >= r2->y[g]) && ((uint32_t)y >= threshold);
+            int mid = r6->mask[g] | r5->mask[g] | r4->mask[g] | r3->mask[g] | r2->mask[g] |
+                      r1->mask[g] | r->mask[g];
+            int satpulse = r5->satsample[g] | r4->satsample[g] | r3->satsample[g] |
+                           r2->satsample[g] | r1->satsample[g];
+            const uint32_t *cw = cd->channel[g];
+            uint32_t mid_threshold = cw[W_RANGE_THR] & 0xFFFF;
+            uint32_t high_threshold = (cw[W_RANGE_THR] >> 16) & 0xFFFF;
+            int range = satpulse                           ? 3
+                        : ((uint32_t)y >= high_threshold) ? 2
+                        : ((uint32_t)y >= mid_threshold)  ? 1
+                                                          : 0;
+            int index = (range << 3) | (peak << 2) | (r3->sat[g] << 1) | r2->sat[g];
+            int candidate = (int)((table >> index) & 1) && !mid;
+            int id = 0;
+            if (m->final_veto[g] == 0 && candidate) {
+                id = 1;
+                m->final_veto[g] = final_veto;
+            } else if (m->final_veto[g] > 0) {
+                m->final_veto[g]--;
+            }
+
+            int32_t offset = (int32_t)(cw[W_CAL] & 0xFFFF);
+            int32_t slope = (int32_t)((cw[W_CAL] >> 16) & 0xFFF);
+            int64_t e = shift_floor((int64_t)(y - offset) * slope, 8);
+            if (e < 0) e = 0;
+            if (e > 1023) e = 1023;
+            if (e < (int64_t)(cw[W_NOISE_CUT] & 0x3FF)) e = 0;
+            int et = mid ? 0 : (id && satpulse) ? 1023 : (int)e;
+
+            r3->peak[g] = (uint8_t)peak;
+            r3->result[g] = (uint16_t)(et | (id << 10) | (peak << 11) | (r3->sat[g] << 12) |
+                                       (satpulse << 13) | (mid << 14));
+            r3->tower[g] = (uint16_t)(id ? et : 0);
+            if (id && r3->sync) m->stat[EB_STAT_IDS]++;
+        }
+        r3->resulted = 1;
+
+        uint16_t words[MAX_SLICES][FRAME_WORDS];
+        build_frame(m, r3, words);
+        schedule_frame(m, r3->t0 + 105, words);
+    }
+}
+
+/* Accepts */
+static accept_t *new_accept(eb_model *m) {
+    if (m->accept_count == m->accept_capacity) {
+        m->accept_capacity = m->accept_capacity ? 2 * m->accept_capacity : 256;
+        m->accepts = (accept_t *)realloc(m->accepts, sizeof(accept_t) * (size_t)m->accept_capacity);
+    }
+    accept_t *a = &m->accepts[m->accept_count++];
+    memset(a, 0, sizeof *a);
+    return a;
+}
+
+static void take_accept(eb_model *m, int test_pulse) {
+    accept_t *a = new_accept(m);
+    const config_t *c = config_at(m, m->seq);
+    a->cycle = m->cycle;
+    a->seq = m->seq;
+    a->crossing = m->crossing;
+    a->index = (int)(m->seq & 0xFFF);
+    a->event = m->event_number;
+    a->ecr = (int)m->ecr_count;
+    a->test_pulse = test_pulse;
+    readout_settings(c, &a->window, &a->pre, &a->latency, &a->zs);
+    a->central = m->seq - a->latency;
+    a->status = ACC_PENDING;
+    a->run = -1;
+    a->stall_epoch = m->stall ? m->stall_epoch : 0;
+    a->first_beat = a->last_beat = -1;
+    m->event_number = (m->event_number + 1) & 0xFFFFFF;
+    m->event_change = m->cycle;
+    m->stat[EB_STAT_ACCEPTS]++;
+
+    int64_t oldest = a->central - a->pre;
+    a->data_lost_required = oldest < 0;
+    if (a->data_lost_required) return;
+
+    int per = a->window + 1;
+    a->expect = (uint16_t *)calloc((size_t)(m->channels * per), sizeof(uint16_t));
+    a->pass = (uint8_t *)calloc((size_t)m->channels, 1);
+    const crossing_t *central = record_if(m, a->central);
+    for (int g = 0; g < m->channels; g++) {
+        int above = 0;
+        for (int i = 0; i < a->window; i++) {
+            const crossing_t *row = record_if(m, oldest + i);
+            uint16_t sample = row ? row->sample[g] : 0;
+            a->expect[g * per + i] = sample;
+            if (sample & 0x8000) above = 1;
+        }
+        uint16_t result = central ? central->result[g] : 0;
+        a->expect[g * per + a->window] = result;
+        a->pass[g] = (uint8_t)(((result >> 10) & 1) || above);
+    }
+}
+
+/* Test pulses */
+static void tp_arm(eb_model *m) {
+    if (m->tp_running) return;
+    m->tp_running = 1;
+    m->tp_fires = 0;
+}
+
+static void tp_crossing_start(eb_model *m, crossing_t *r) {
+    const config_t *c = config_at(m, m->seq);
+    uint32_t tp_config = c->global[G_TP_CONFIG];
+    uint32_t tp_repeat = c->global[G_TP_REPEAT];
+    int target = (int)(tp_config & 0xFFF);
+    int delay = (int)((tp_config >> 16) & 0xFF);
+    int count = (int)(tp_repeat & 0xFFFF);
+    int spacing = (int)((tp_repeat >> 16) & 0xFFFF);
+    if (count == 0) count = 1;
+    if (spacing == 0) spacing = 1;
+
+    if (m->tp_running && m->tp_fires < count && m->crossing == target &&
+        (m->tp_fires == 0 || m->orbit_count == m->tp_next_orbit)) {
+        m->tp_fire_cycle = m->cycle;
+        r->test_pulse = 1;
+        if (m->tp_accept_count < 64) m->tp_accepts[m->tp_accept_count++] = m->seq + delay;
+        m->tp_fires++;
+        m->tp_next_orbit = (m->orbit_count + (uint32_t)spacing) & 0xFFFFFF;
+    }
+}
+
+static void tp_internal_accepts(eb_model *m) {
+    const config_t *c = config_at(m, m->seq);
+    int count = (int)(c->global[G_TP_REPEAT] & 0xFFFF);
+    if (count == 0) count = 1;
+    if (m->phase == 0) {
+        int kept = 0;
+        for (int i = 0; i < m->tp_accept_count; i++) {
+            if (m->tp_accepts[i] == m->seq)
+                take_accept(m, 1);
+            else
+                m->tp_accepts[kept++] = m->tp_accepts[i];
+        }
+        m->tp_accept_count = kept;
+    }
+    if (m->tp_running && m->tp_fires >= count && m->tp_accept_count == 0) m->tp_running = 0;
+}
+
+/* Commit at an orbit boundary */
+static void try_commit(eb_model *m, crossing_t *r) {
+    if (!m->commit_pending) return;
+    int64_t free_from = m->pattern_from + 256;
+    if (m->cycle < free_from) return;
+    if (m->cycle < free_from + 64)
+        ambiguous(m, "commit at crossing 0 only %lld cycles after the bunch-pattern clear or copy "
+                     "started; the model commits",
+                  (long long)(m->cycle - m->pattern_from));
+    m->previous = m->active;
+    m->active = m->shadow;
+    m->active_from = m->seq;
+    memset(m->shadow.load_armed, 0, sizeof m->shadow.load_armed);
+    m->commit_pending = 0;
+    m->commit_change = m->cycle;
+    m->holdoff_from = m->cycle;
+    m->pattern_from = m->cycle;
+    r->commit = 1;
+    m->stat[EB_STAT_COMMITS]++;
+    if (m->verbose) say(m, "note @%lld: commit at crossing %lld", (long long)m->cycle,
+                        (long long)m->seq);
+}
+
+static void start_crossing(eb_model *m) {
+    crossing_t *r = record(m, m->seq);
+    memset(r, 0, sizeof *r);
+    r->seq = m->seq;
+    r->t0 = m->cycle;
+    r->crossing = m->crossing;
+    r->index = (int)(m->seq & 0xFFF);
+    r->sync = m->synchronized;
+
+    if (m->crossing == 0) {
+        if (m->seq > 0) {
+            m->orbit_count = (m->orbit_count + 1) & 0xFFFFFF;
+            m->orbit_change = m->cycle;
+        }
+        try_commit(m, r);
+    }
+    {
+        const config_t *c = config_at(m, m->seq);
+        r->empty = (int)((c->pattern[(m->crossing >> 5) & 127] >> (m->crossing & 31)) & 1);
+    }
+    tp_crossing_start(m, r);
+    if (m->seq >= 2) process_crossing(m, m->seq - 2);
+}
+
+/* Input lanes */
+static void lane_word(eb_model *m, int s, uint32_t word) {
+    lane_t *lane = &m->lane[s];
+    int marker = (word >> 14) & 1;
+    int parity_error = parity_odd(word);
+    int before = lane->state;
+
+    if (m->synchronized) {
+        int error = 0;
+        if (marker) {
+            if (m->crossing != 0) {
+                error = 1;
+            } else if (lane->state == LANE_UNLOCKED) {
+                lane->state = LANE_CHECK;
+                lane->skew = m->phase;
+                lane->have_skew = 1;
+                lane->count = 0;
+                lane->expect = (int64_t)PHASES * orbit_length(config_at(m, m->seq));
+            } else if (lane->count + 1 == lane->expect) {
+                lane->state = LANE_LOCKED;
+                lane->count = 0;
+                lane->expect = (int64_t)PHASES * orbit_length(config_at(m, m->seq));
+            } else {
+                error = 1;
+            }
+        } else if (lane->state != LANE_UNLOCKED) {
+            lane->count++;
+            if (lane->count == lane->expect) error = 1;
+        }
+        if (error) {
+            lane->state = LANE_UNLOCKED;
+            lane->sticky = 1;
+            lane->sticky_set = m->cycle;
+            if (lane->marker_errors < 0xFFFF) lane->marker_errors++;
+            m->stat[EB_STAT_LANE_ERRORS]++;
+        }
+    }
+    if (lane->state != before) lane->last_change = m->cycle;
+
+    /* the word's nominal crossing and channel */
+    int skew = lane->have_skew ? lane->skew : 0;
+    const timing_t *nominal = &m->timing[(uint64_t)(m->cycle - skew) & (TIMING_RING - 1)];
+    if (!nominal->valid) return;
+    int c = nominal->phase;
+    int g = s * PHASES + c;
+    int locked = lane->state == LANE_LOCKED;
+
+    if (locked && parity_error) {
+        m->channel_flag[g] = 1;
+        m->channel_flag_set[g] = m->cycle;
+        m->channel_change[g] = m->cycle;
+        if (lane->parity_errors < 0xFFFF) lane->parity_errors++;
+        m->stat[EB_STAT_PARITY_ERRORS]++;
+    }
+    int mask = !locked || parity_error || m->channel_flag[g] || m->cycle < m->channel_unmask[g];
+    slot_t *slot = &lane->slot[(uint64_t)nominal->seq & (ALIGN_DEPTH - 1)][c];
+    slot->seq = nominal->seq;
+    slot->raw = locked ? (uint16_t)(word & 0x3FFF) : 0;
+    slot->mask = (uint8_t)mask;
+    m->last_arrival[g] = m->cycle;
+}
+
+/* Life cycle */
+eb_model *eb_model_new(int num_slices) {
+    if (num_slices < 4 || num_slices > MAX_SLICES || num_slices % 4) return NULL;
+    eb_model *m = (eb_model *)calloc(1, sizeof *m);
+    m->slices = num_slices;
+    m->channels = PHASES * num_slices;
+    m->tower_lanes = 3 * num_slices / 4;
+    m->jet_lanes = num_slices / 4;
+    m->ring = (crossing_t *)calloc(CROSSING_RING, sizeof(crossing_t));
+    m->cycle = 0;
+    reset_state(m);
+    m->started = 0;
+    return m;
+}
+
+void eb_model_free(eb_model *m) {
+    if (!m) return;
+    free_accepts(m);
+    free(m->accepts);
+    free(m->beats);
+    free(m->ring);
+    free(m);
+}
+
+void eb_model_set_option(eb_model *m, int option, int value) {
+    switch (option) {
+    case EB_OPT_CLEAR_OFFSET: m->clear_offset = value; break;
+    case EB_OPT_VERBOSE: m->verbose = value; break;
+    case EB_OPT_STALL:
+        if (value && !m->stall) m->stall_epoch++;
+        m->stall = value;
+        break;
+    default: break;
+    }
+}
+
+static void update_outputs(eb_model *m) {
+    memset(m->lane_out, 0, sizeof m->lane_out);
+    m->sof_out = 0;
+    m->lanes_defined = m->started && !m->reset_first;
+    if (m->in_reset || !m->started) return;
+    if (m->cycle < m->lanes_free_until) m->lanes_defined = 0;
+    while (m->frame_count > 1) {
+        frame_t *next = &m->frames[(m->frame_head + 1) % FRAME_RING];
+        if (next->start > m->cycle) break;
+        m->frame_head = (m->frame_head + 1) % FRAME_RING;
+        m->frame_count--;
+    }
+    if (m->frame_count == 0) return;
+    frame_t *f = &m->frames[m->frame_head];
+    int64_t offset = m->cycle - f->start;
+    if (offset < 0 || offset >= FRAME_WORDS) {
+        m->lanes_defined = 0;
+        return;
+    }
+    for (int lane = 0; lane < m->tower_lanes + m->jet_lanes; lane++)
+        m->lane_out[lane] = f->word[lane][offset];
+    m->sof_out = offset == 0;
+}
+
+void eb_model_cycle(eb_model *m, int rst_n, int strobes, const uint32_t *lanes) {
+    clear_message(m);
+    m->cycle++;
+
+    if (!rst_n) {
+        m->reset_first = !m->in_reset;
+        m->in_reset = 1;
+        m->started = 1;
+        reset_state(m);
+        update_outputs(m);
+        return;
+    }
+    if (!m->started) {
+        update_outputs(m);
+        return;
+    }
+
+    int new_crossing = 0;
+    if (m->in_reset) {
+        m->in_reset = 0;
+        m->reset_first = 0;
+        m->seq = 0;
+        m->phase = 0;
+        m->crossing = 0;
+        m->reset_t0 = m->cycle;
+        m->pattern_from = m->cycle;
+        new_crossing = 1;
+        uint16_t words[MAX_SLICES][FRAME_WORDS];
+        not_valid_frame(m, words);
+        for (int i = 0; i < 7; i++) schedule_frame(m, m->cycle + 15 * i, words);
+    } else if (m->force_zero) {
+        m->force_zero = 0;
+        m->phase = 0;
+        m->crossing = 0;
+        m->seq++;
+        new_crossing = 1;
+        /* the expected marker of a checking or locked lane moves to the new crossing 0 */
+        for (int s = 0; s < m->slices; s++) {
+            lane_t *lane = &m->lane[s];
+            if (lane->state != LANE_UNLOCKED) lane->count = lane->expect - lane->skew - 1;
+        }
+    } else if (m->phase == PHASES - 1) {
+        m->phase = 0;
+        m->crossing = (m->crossing + 1 == orbit_length(config_at(m, m->seq))) ? 0 : m->crossing + 1;
+        m->seq++;
+        new_crossing = 1;
+    } else {
+        m->phase++;
+    }
+    if (m->sync_next) {
+        m->sync_next = 0;
+        m->synchronized = 1;
+        m->sync_change = m->cycle;
+    }
+
+    timing_t *t = &m->timing[(uint64_t)m->cycle & (TIMING_RING - 1)];
+    t->seq = m->seq;
+    t->phase = m->phase;
+    t->valid = 1;
+    t->pattern_wait = m->phase >= 8 && m->crossing + 1 == orbit_length(config_at(m, m->seq));
+
+    if (new_crossing) start_crossing(m);
+
+    /* strobes: ECR first, then the external accept, then internal ones */
+    if (strobes & EB_STROBE_ECR) {
+        m->event_number = 0;
+        m->ecr_count = (m->ecr_count + 1) & 0xFF;
+        m->event_change = m->cycle;
+    }
+    if (strobes & EB_STROBE_L1A) take_accept(m, 0);
+    tp_internal_accepts(m);
+    if (strobes & EB_STROBE_BCR) {
+        if (!m->synchronized) {
+            m->force_zero = 1;
+            m->sync_next = 1;
+            /* The frames in flight were not valid; whether they keep their old cadence or move
+             * with the new phase at once is left open, so the lanes go unchecked until the first
+             * frame of the new phase. */
+            m->lanes_free_until = m->cycle + 1 + 105;
+        } else if (m->phase != PHASES - 1) {
+            m->sticky |= 1;
+            m->sticky_change = m->cycle;
+        } else {
+            int next = (m->crossing + 1 == orbit_length(config_at(m, m->seq))) ? 0 : m->crossing + 1;
+            if (next != 0) {
+                m->force_zero = 1;
+                m->sticky |= 2;
+                m->sticky_change = m->cycle;
+            }
+        }
+    }
+    if (strobes & EB_STROBE_TP) tp_arm(m);
+
+    for (int s = 0; s < m->slices; s++) lane_word(m, s, (lanes[s / 2] >> (16 * (s % 2))) & 0xFFFF);
+
+    update_outputs(m);
+}
+
+int eb_model_lanes(eb_model *m, uint32_t *tower, uint32_t *jet, int *sof) {
+    memset(tower, 0, sizeof(uint32_t) * 6);
+    memset(jet, 0, sizeof(uint32_t) * 2);
+    for (int t = 0; t < m->tower_lanes; t++) tower[t / 2] |= (uint32_t)m->lane_out[t] << (16 * (t % 2));
+    for (int j = 0; j < m->jet_lanes; j++)
+        jet[j / 2] |= (uint32_t)m->lane_out[m->tower_lanes + j] << (16 * (j % 2));
+    *sof = m->sof_out;
+    return m->lanes_defined;
+}
+
+int eb_model_tp_fire(eb_model *m) {
+    return !m->in_reset && m->started && m->tp_fire_cycle == m->cycle;
+}
+
+int eb_model_busy_required(eb_model *m) {
+    if (!m->started) return 0;
+    if (m->in_reset) return !m->reset_first;
+    return m->seq < 128;
+}
+
+/* Every accept has left as an event (or was lost before a later one) and nothing moved lately */
+static int readout_settled(const eb_model *m, int64_t since) {
+    if (m->accept_head != m->accept_count || m->beat_count != 0) return 0;
+    if (m->readout_change >= since - 8) return 0;
+    return m->accept_count == 0 || m->accepts[m->accept_count - 1].cycle < since - 8;
+}
+
+static void sticky_summaries(const eb_model *m, int64_t *change, int *any_lane, int *any_channel) {
+    *any_lane = 0;
+    *any_channel = 0;
+    *change = -1000000;
+    for (int s = 0; s < m->slices; s++) {
+        *any_lane |= m->lane[s].sticky;
+        if (m->lane[s].last_change > *change) *change = m->lane[s].last_change;
+        if (m->lane[s].sticky_set > *change) *change = m->lane[s].sticky_set;
+    }
+    for (int g = 0; g < m->channels; g++) {
+        *any_channel |= m->channel_flag[g];
+        if (m->channel_change[g] > *change) *change = m->channel_change[g];
+    }
+}
+
+int eb_model_irq(eb_model *m) {
+    int any_lane, any_channel, level = 0;
+    int64_t change;
+    int settled;
+    if (!m->started || m->reset_first) return -1;
+    if (m->in_reset) return 0;
+    if (m->cycle - m->irq_enable_change <= 4) return -1;
+    settled = readout_settled(m, m->cycle);
+    sticky_summaries(m, &change, &any_lane, &any_channel);
+    for (int b = 0; b < 7; b++) {
+        int value, known;
+        if (!((m->irq_enable >> b) & 1)) continue;
+        if (b < 2) {
+            value = (int)((m->sticky >> b) & 1);
+            known = m->cycle - m->sticky_change > 4;
+        } else if (b < 5) {
+            value = m->readout_sticky[b];
+            known = settled && !m->readout_unknown[b];
+        } else {
+            value = b == 5 ? any_lane : any_channel;
+            known = m->cycle - change > 8;
+        }
+        if (!known) return -1;
+        level |= value;
+    }
+    return level;
+}
+
+int eb_model_in_reset(eb_model *m) {
+    return m->started && m->in_reset && !m->reset_first;
+}
+
+/* Registers */
+typedef enum {
+    R_NONE,
+    R_ID,
+    R_COMMIT,
+    R_STATUS,
+    R_STICKY,
+    R_IRQ_ENABLE,
+    R_COMMAND,
+    R_ORBIT_COUNT,
+    R_EVENT_NUMBER,
+    R_COUNTER,
+    R_GLOBAL,
+    R_PATTERN,
+    R_RATE,
+    R_CHANNEL,
+    R_PED_VALUE,
+    R_PED_AVERAGE,
+    R_CH_STATUS,
+    R_LANE_STATUS,
+    R_LANE_ERRORS,
+    R_LANE_STICKY,
+    R_SPY_ADDR,
+    R_SPY_DATA,
+    R_PLAYBACK_ADDR,
+    R_PLAYBACK_DATA
+} reg_kind;
+
+typedef struct {
+    reg_kind kind;
+    int index;
+    int slice;
+    int word;
+} reg_t;
+
+static reg_t decode(const eb_model *m, uint32_t addr) {
+    reg_t r = {R_NONE, 0, 0, 0};
+    uint32_t a = addr & 0xFFFC;
+    switch (a) {
+    case A_ID: r.kind = R_ID; return r;
+    case A_COMMIT: r.kind = R_COMMIT; return r;
+    case A_STATUS: r.kind = R_STATUS; return r;
+    case A_STICKY: r.kind = R_STICKY; return r;
+    case A_IRQ_ENABLE: r.kind = R_IRQ_ENABLE; return r;
+    case A_COMMAND: r.kind = R_COMMAND; return r;
+    case A_ORBIT_COUNT: r.kind = R_ORBIT_COUNT; return r;
+    case A_EVENT_NUMBER: r.kind = R_EVENT_NUMBER; return r;
+    case A_OVERFLOW_COUNT:
+    case A_DATA_LOST_COUNT:
+    case A_EVENT_COUNT:
+        r.kind = R_COUNTER;
+        r.index = (int)(a - A_OVERFLOW_COUNT) / 4;
+        return r;
+    default: break;
+    }
+    if (a >= A_GLOBAL_FIRST && a < A_GLOBAL_FIRST + 4 * NUM_GLOBALS) {
+        r.kind = R_GLOBAL;
+        r.index = (int)(a - A_GLOBAL_FIRST) / 4;
+        return r;
+    }
+    if (a >= A_PATTERN && a < A_PATTERN + 0x200) {
+        r.kind = R_PATTERN;
+        r.index = (int)(a - A_PATTERN) / 4;
+        return r;
+    }
+    if (a >= A_RATE && a < A_RATE + 4 * (uint32_t)m->channels) {
+        r.kind = R_RATE;
+        r.index = (int)(a - A_RATE) / 4;
+        return r;
+    }
+    if (a >= A_CHANNEL && a < A_CHANNEL + 0x400 * (uint32_t)m->slices) {
+        int s = (int)(a - A_CHANNEL) / 0x400;
+        int c = (int)((a - A_CHANNEL) % 0x400) / 0x40;
+        int w = (int)((a - A_CHANNEL) % 0x40) / 4;
+        r.slice = s;
+        r.word = w;
+        r.index = s * PHASES + c;
+        if (c < 15) {
+            if (w <= 13 && w != W_PED_VALUE && w != W_PED_AVERAGE) r.kind = R_CHANNEL;
+            else if (w == W_PED_VALUE) r.kind = R_PED_VALUE;
+            else if (w == W_PED_AVERAGE) r.kind = R_PED_AVERAGE;
+            else if (w == W_CH_STATUS) r.kind = R_CH_STATUS;
+        } else {
+            switch (w) {
+            case 0: r.kind = R_LANE_STATUS; break;
+            case 1: r.kind = R_LANE_ERRORS; break;
+            case 2: r.kind = R_LANE_STICKY; break;
+            case 4: r.kind = R_SPY_ADDR; break;
+            case 5: r.kind = R_SPY_DATA; break;
+            case 6: r.kind = R_PLAYBACK_ADDR; break;
+            case 7: r.kind = R_PLAYBACK_DATA; break;
+            default: break;
+            }
+        }
+    }
+    return r;
+}
+
+static uint32_t byte_mask(uint32_t strb) {
+    uint32_t mask = 0;
+    for (int b = 0; b < 4; b++)
+        if ((strb >> b) & 1) mask |= 0xFFu << (8 * b);
+    return mask;
+}
+
+static void check_holdoff(eb_model *m, uint32_t addr, const char *what) {
+    if (m->cycle >= m->holdoff_from && m->cycle < m->holdoff_from + 128)
+        mismatch(m, "write of %s at 0x%04x completed %lld cycles after the commit boundary, inside "
+                    "the hold-off (expected the handshake held until T0(B)+128)",
+                 what, addr, (long long)(m->cycle - m->holdoff_from));
+}
+
+static void check_pattern_access(eb_model *m, uint32_t addr, int64_t cycle, const char *what) {
+    const timing_t *t = &m->timing[(uint64_t)cycle & (TIMING_RING - 1)];
+    if (cycle >= m->holdoff_from && cycle < m->holdoff_from + 128)
+        mismatch(m, "bunch-pattern %s at 0x%04x at edge %lld, %lld cycles after the commit boundary "
+                    "(expected held until T0(B)+128)",
+                 what, addr, (long long)cycle, (long long)(cycle - m->holdoff_from));
+    if (cycle < m->pattern_from + 256)
+        mismatch(m, "bunch-pattern %s at 0x%04x at edge %lld, %lld cycles after the clear or copy "
+                    "began (expected held until it ends)",
+                 what, addr, (long long)cycle, (long long)(cycle - m->pattern_from));
+    /* AW and W may complete up to two cycles apart, so the check starts at phase 11 */
+    if (m->cycle - cycle < TIMING_RING && t->valid && t->pattern_wait && t->phase >= 11)
+        mismatch(m, "bunch-pattern %s at 0x%04x at edge %lld, phase %d of the last crossing of the "
+                    "orbit (expected held until the boundary)",
+                 what, addr, (long long)cycle, t->phase);
+}
+
+static void clear_channel_flag(eb_model *m, int g) {
+    if (m->channel_flag_set[g] == m->cycle) return;
+    if (m->channel_flag[g]) {
+        int64_t gap = m->cycle - m->last_arrival[g];
+        if (gap <= 3 || gap >= PHASES - 4)
+            ambiguous(m, "flag of channel %d cleared %lld cycles after its last word arrived; the "
+                         "first unmasked word is taken as the next one",
+                      g, (long long)gap);
+        m->channel_change[g] = m->cycle;
+    }
+    m->channel_flag[g] = 0;
+    m->channel_unmask[g] = m->cycle + 1 + m->clear_offset;
+}
+
+static void clear_lane_flag(eb_model *m, int s) {
+    if (m->lane[s].sticky_set == m->cycle) return;
+    if (m->lane[s].sticky) m->lane[s].last_change = m->cycle;
+    m->lane[s].sticky = 0;
+}
+
+int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb) {
+    clear_message(m);
+    reg_t r = decode(m, addr);
+    uint32_t bytes = byte_mask(strb);
+    m->stat[EB_STAT_WRITES]++;
+
+    switch (r.kind) {
+    case R_COMMIT:
+        check_holdoff(m, addr, "COMMIT");
+        if (m->cycle < m->reset_t0 + 256)
+            mismatch(m, "COMMIT write completed %lld cycles after reset, during the bunch-pattern "
+                        "clear (expected held until it ends)",
+                     (long long)(m->cycle - m->reset_t0));
+        if ((bytes & 1) && (data & 1)) {
+            if (!m->commit_pending) m->commit_change = m->cycle;
+            m->commit_pending = 1;
+            m->commit_request = m->cycle;
+        }
+        return EB_MODEL_OKAY;
+    case R_STICKY:
+        if (bytes & 1) {
+            uint32_t clear = data & 0x1F;
+            if (clear & m->sticky) m->sticky_change = m->cycle;
+            m->sticky &= ~clear;
+            for (int b = 2; b < 5; b++) {
+                if (!((clear >> b) & 1)) continue;
+                m->readout_change = m->cycle;
+                m->readout_sticky[b] = 0;
+                m->readout_unknown[b] = 0;
+                m->readout_sticky_cleared[b] = m->cycle;
+            }
+        }
+        return EB_MODEL_OKAY;
+    case R_IRQ_ENABLE:
+        m->irq_enable = (m->irq_enable & ~bytes) | (data & bytes);
+        m->irq_enable &= 0x7F;
+        m->irq_enable_change = m->cycle;
+        return EB_MODEL_OKAY;
+    case R_COMMAND:
+        if (bytes & 1) {
+            if (data & 1) tp_arm(m);
+            if (data & 8) {
+                for (int g = 0; g < m->channels; g++) clear_channel_flag(m, g);
+                for (int s = 0; s < m->slices; s++) clear_lane_flag(m, s);
+            }
+            if (data & 16) {
+                m->events_sent = 0;
+                m->overflow_counted = 0;
+                m->data_lost_sent = 0;
+                m->counters_cleared = m->cycle;
+                for (int s = 0; s < m->slices; s++) {
+                    if (m->lane[s].parity_errors || m->lane[s].marker_errors)
+                        m->lane[s].last_change = m->cycle;
+                    m->lane[s].parity_errors = 0;
+                    m->lane[s].marker_errors = 0;
+                }
+            }
+        }
+        return EB_MODEL_OKAY;
+    case R_GLOBAL: {
+        uint32_t *reg = &m->shadow.global[r.index];
+        check_holdoff(m, addr, "a global shadow register");
+        *reg = ((*reg & ~bytes) | (data & bytes)) & global_fields[r.index];
+        return EB_MODEL_OKAY;
+    }
+    case R_PATTERN: {
+        uint32_t *reg = &m->shadow.pattern[r.index];
+        check_pattern_access(m, addr, m->cycle, "write");
+        *reg = (*reg & ~bytes) | (data & bytes);
+        return EB_MODEL_OKAY;
+    }
+    case R_CHANNEL: {
+        uint32_t *reg = &m->shadow.channel[r.index][r.word];
+        check_holdoff(m, addr, "a channel shadow register");
+        *reg = ((*reg & ~bytes) | (data & bytes)) & channel_fields[r.word];
+        if (r.word == W_PED_LOAD) m->shadow.load_armed[r.index] = 1;
+        return EB_MODEL_OKAY;
+    }
+    case R_CH_STATUS:
+        if ((bytes & 1) && (data & 1)) clear_channel_flag(m, r.index);
+        return EB_MODEL_OKAY;
+    case R_LANE_STICKY:
+        if ((bytes & 1) && (data & 1)) clear_lane_flag(m, r.slice);
+        return EB_MODEL_OKAY;
+    case R_SPY_ADDR:
+        m->spy_addr[r.slice] = ((m->spy_addr[r.slice] & ~bytes) | (data & bytes)) & 0x1FF;
+        return EB_MODEL_OKAY;
+    case R_PLAYBACK_ADDR:
+        m->playback_addr[r.slice] = ((m->playback_addr[r.slice] & ~bytes) | (data & bytes)) & 0x1FF;
+        return EB_MODEL_OKAY;
+    case R_PLAYBACK_DATA: {
+        uint16_t *word = &m->playback[r.slice][m->playback_addr[r.slice]];
+        *word = (uint16_t)((*word & ~bytes) | (data & bytes & 0xFFFF));
+        m->playback_addr[r.slice] = memory_address_step(m->playback_addr[r.slice]);
+        return EB_MODEL_OKAY;
+    }
+    default: return EB_MODEL_SLVERR;
+    }
+}
+
+static int changed_since(int64_t change, uint64_t ar_cycle) {
+    return change >= (int64_t)ar_cycle - 4;
+}
+
+int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
+                  uint32_t *check_mask) {
+    clear_message(m);
+    reg_t r = decode(m, addr);
+    *data = 0;
+    *check_mask = 0xFFFFFFFF;
+    m->stat[EB_STAT_READS_CHECKED]++;
+
+    switch (r.kind) {
+    case R_ID: *data = 0xEB500000u | ((uint32_t)m->slices << 8) | 0x01; break;
+    case R_COMMIT: {
+        int64_t from = m->holdoff_from, until = m->holdoff_from + 128;
+        int holdoff = m->cycle >= from && m->cycle < until;
+        int64_t early = (int64_t)ar_cycle - 4, late = m->cycle + 4;
+        *data = (uint32_t)m->commit_pending | ((uint32_t)holdoff << 1);
+        *check_mask = 0xFFFFFFFB;
+        if (changed_since(m->commit_change, ar_cycle)) *check_mask &= ~1u;
+        if ((early <= from && late >= from) || (early <= until && late >= until)) *check_mask &= ~2u;
+        break;
+    }
+    case R_STATUS: {
+        int all_locked = 1;
+        int64_t lane_change = -1;
+        for (int s = 0; s < m->slices; s++) {
+            if (m->lane[s].state != LANE_LOCKED) all_locked = 0;
+            if (m->lane[s].last_change > lane_change) lane_change = m->lane[s].last_change;
+        }
+        *data = (uint32_t)m->synchronized | ((uint32_t)all_locked << 2);
+        *check_mask = 0xFFFFFFFD;
+        if (changed_since(m->sync_change, ar_cycle)) *check_mask &= ~1u;
+        if (changed_since(lane_change, ar_cycle)) *check_mask &= ~4u;
+        break;
+    }
+    case R_STICKY: {
+        int any_lane, any_channel;
+        int64_t change;
+        int settled = readout_settled(m, (int64_t)ar_cycle);
+        sticky_summaries(m, &change, &any_lane, &any_channel);
+        *data = (m->sticky & 3) | ((uint32_t)any_lane << 5) | ((uint32_t)any_channel << 6);
+        *check_mask = 0xFFFFFF83;
+        for (int b = 2; b < 5; b++) {
+            *data |= (uint32_t)m->readout_sticky[b] << b;
+            if (settled && !m->readout_unknown[b]) *check_mask |= 1u << b;
+        }
+        if (changed_since(m->sticky_change, ar_cycle)) *check_mask &= ~3u;
+        if (!changed_since(change, ar_cycle)) *check_mask |= 0x60u;
+        break;
+    }
+    case R_IRQ_ENABLE: *data = m->irq_enable; break;
+    case R_ORBIT_COUNT:
+        *data = m->orbit_count;
+        if (changed_since(m->orbit_change, ar_cycle)) *check_mask = 0;
+        break;
+    case R_EVENT_NUMBER:
+        *data = (m->ecr_count << 24) | m->event_number;
+        if (changed_since(m->event_change, ar_cycle)) *check_mask = 0;
+        break;
+    case R_COUNTER: {
+        uint32_t counters[3] = {m->overflow_counted, m->data_lost_sent, m->events_sent};
+        *data = counters[r.index];
+        if (!readout_settled(m, (int64_t)ar_cycle) || m->counters_cleared >= (int64_t)ar_cycle - 4)
+            *check_mask = 0;
+        break;
+    }
+    case R_RATE:
+    case R_PED_VALUE:
+    case R_PED_AVERAGE:
+    case R_SPY_DATA:
+        *check_mask = 0;
+        if (r.kind == R_SPY_DATA) m->spy_addr[r.slice] = (m->spy_addr[r.slice] + 1) & 0x1FF;
+        break;
+    case R_GLOBAL: *data = m->shadow.global[r.index]; break;
+    case R_PATTERN:
+        check_pattern_access(m, addr, (int64_t)ar_cycle, "read");
+        *data = m->shadow.pattern[r.index];
+        break;
+    case R_CHANNEL: *data = m->shadow.channel[r.index][r.word]; break;
+    case R_CH_STATUS: {
+        const config_t *c = config_at(m, m->seq);
+        *data = m->channel_flag[r.index] | (((c->channel[r.index][W_ALIGN] >> 8) & 1) << 1);
+        if (changed_since(m->channel_change[r.index], ar_cycle)) *check_mask &= ~1u;
+        if (m->cycle < m->holdoff_from + 128 + 8) *check_mask &= ~2u;
+        break;
+    }
+    case R_LANE_STATUS: {
+        const lane_t *lane = &m->lane[r.slice];
+        *data = (uint32_t)lane->state | ((uint32_t)(lane->skew & 15) << 4);
+        if (lane->state == LANE_UNLOCKED) *check_mask &= ~0xF0u;
+        if (changed_since(lane->last_change, ar_cycle)) *check_mask = 0;
+        break;
+    }
+    case R_LANE_ERRORS: {
+        const lane_t *lane = &m->lane[r.slice];
+        *data = lane->parity_errors | (lane->marker_errors << 16);
+        if (changed_since(lane->last_change, ar_cycle)) *check_mask &= 0xFFFF;
+        {
+            int64_t newest = -1000000;
+            for (int c = 0; c < PHASES; c++) {
+                int g = r.slice * PHASES + c;
+                if (m->channel_flag_set[g] > newest) newest = m->channel_flag_set[g];
+            }
+            if (changed_since(newest, ar_cycle)) *check_mask &= 0xFFFF0000;
+        }
+        break;
+    }
+    case R_LANE_STICKY:
+        *data = (uint32_t)m->lane[r.slice].sticky;
+        if (changed_since(m->lane[r.slice].last_change, ar_cycle) ||
+            changed_since(m->lane[r.slice].sticky_set, ar_cycle))
+            *check_mask = 0;
+        break;
+    case R_SPY_ADDR: *data = m->spy_addr[r.slice]; break;
+    case R_PLAYBACK_ADDR: *data = m->playback_addr[r.slice]; break;
+    case R_COMMAND:
+    case R_PLAYBACK_DATA:
+    case R_NONE:
+    default: *check_mask = 0xFFFFFFFF; return EB_MODEL_SLVERR;
+    }
+    return EB_MODEL_OKAY;
+}
+
+static void readout_flag(eb_model *m, int bit, int64_t early, int64_t late) {
+    int64_t cleared = m->readout_sticky_cleared[bit];
+    if (early > cleared + 4) m->readout_sticky[bit] = 1;
+    else if (late >= cleared - 4) m->readout_unknown[bit] = 1;
+}
+
+/* Crossing seq of an earlier edge, counting whole crossings back from the current one */
+static int64_t seq_at(const eb_model *m, int64_t cycle) {
+    const crossing_t *r = record_if(m, m->seq);
+    if (!r || cycle >= r->t0) return m->seq;
+    return m->seq - (r->t0 - cycle + PHASES - 1) / PHASES;
+}
+
+/* Readout events */
+static void occupancy_bounds(const eb_model *m, int i, int *queue_upper, int *runs_upper) {
+    const accept_t *a = &m->accepts[i];
+    int queue = 0, runs = 0, settled = 0;
+    int last_run = -1;
+    for (int j = i - 1; j >= 0 && settled < 40; j--) {
+        const accept_t *b = &m->accepts[j];
+        if (b->status == ACC_LOST) continue;
+        if (b->status == ACC_QUEUED) {
+            if (b->first_beat > a->cycle) {
+                queue++;
+                settled = 0;
+            } else {
+                settled++;
+            }
+        } else if (b->status == ACC_OVERFLOW) {
+            if (b->run != last_run) {
+                /* a run stays until its last event has left */
+                int k = j;
+                while (k + 1 < i && m->accepts[k + 1].run == b->run) k++;
+                if (m->accepts[k].last_beat > a->cycle) runs++;
+                last_run = b->run;
+            }
+            settled = 0;
+        }
+    }
+    *queue_upper = queue;
+    *runs_upper = runs;
+}
+
+static int can_join_run(const eb_model *m, int i) {
+    if (i == 0) return 0;
+    const accept_t *a = &m->accepts[i];
+    const accept_t *b = &m->accepts[i - 1];
+    return b->status == ACC_OVERFLOW && b->ecr == a->ecr && b->test_pulse == a->test_pulse &&
+           b->window == a->window && b->pre == a->pre && b->latency == a->latency &&
+           b->zs == a->zs && b->run_count < 65535;
+}
+
+static void assign_run(eb_model *m, int i) {
+    accept_t *a = &m->accepts[i];
+    if (can_join_run(m, i)) {
+        const accept_t *b = &m->accepts[i - 1];
+        a->run = b->run;
+        a->run_count = b->run_count + 1;
+    } else {
+        a->run = m->next_run++;
+        a->run_count = 1;
+    }
+}
+
+static int stall_runs(const eb_model *m, int i) {
+    int runs = 0, last = -1;
+    for (int j = 0; j < i; j++) {
+        const accept_t *b = &m->accepts[j];
+        if (b->stall_epoch != m->accepts[i].stall_epoch || b->status != ACC_OVERFLOW) continue;
+        if (b->run != last) runs++;
+        last = b->run;
+    }
+    return runs;
+}
+
+static int stall_first_overflow(const eb_model *m, int i, int *queued_before) {
+    int epoch = m->accepts[i].stall_epoch;
+    *queued_before = 0;
+    for (int j = 0; j < i; j++) {
+        const accept_t *b = &m->accepts[j];
+        if (b->stall_epoch != epoch) continue;
+        if (b->status == ACC_OVERFLOW || b->status == ACC_LOST) return 1;
+        if (b->status == ACC_QUEUED) (*queued_before)++;
+    }
+    return 0;
+}
+
+static int lose_accept(eb_model *m, int i) {
+    accept_t *a = &m->accepts[i];
+    int queue_upper, runs_upper;
+    occupancy_bounds(m, i, &queue_upper, &runs_upper);
+    int errors = 0;
+    if (a->stall_epoch) runs_upper = runs_upper > stall_runs(m, i) ? runs_upper : stall_runs(m, i);
+    if (runs_upper < 4 || can_join_run(m, i)) {
+        mismatch(m, "accept at edge %lld (event %u, ECR %d, crossing %d) has no event; the queue "
+                    "held at most %d and the run FIFO at most %d entries%s",
+                 (long long)a->cycle, a->event, a->ecr, a->crossing, queue_upper, runs_upper,
+                 can_join_run(m, i) ? ", and it could join the newest run" : "");
+        errors++;
+    }
+    a->status = ACC_LOST;
+    readout_flag(m, 3, a->cycle, a->cycle);
+    m->stat[EB_STAT_ACCEPTS_LOST]++;
+    return errors;
+}
+
+static uint16_t halfword(const uint64_t *beats, int h) {
+    return (uint16_t)(beats[2 + h / 4] >> (48 - 16 * (h % 4)));
+}
+
+static int compare_records(eb_model *m, const accept_t *a, const uint64_t *beats, int count) {
+    int per = a->window + 1;
+    int halves = (count - 3) * 4;
+    int errors = 0;
+
+    if (!a->zs) {
+        int expected_halves = m->channels * per;
+        int expected_beats = (expected_halves + 3) / 4 + 3;
+        if (count != expected_beats) {
+            mismatch(m, "event %u: %d beats, expected %d (%d channels, window %d)", a->event,
+                     count, expected_beats, m->channels, a->window);
+            return 1;
+        }
+        for (int h = 0; h < halves && errors < 8; h++) {
+            uint16_t seen = halfword(beats, h);
+            uint16_t want = h < expected_halves ? a->expect[h] : 0;
+            if (seen != want) {
+                int g = h / per, i = h % per;
+                if (h >= expected_halves)
+                    mismatch(m, "event %u: padding halfword %d expected 0000 seen %04x", a->event,
+                             h, seen);
+                else if (i < a->window)
+                    mismatch(m, "event %u (accept edge %lld, crossing %d): channel %d sample of "
+                                "crossing index %lld expected %04x seen %04x",
+                             a->event, (long long)a->cycle, a->crossing, g,
+                             (long long)((a->central - a->pre + i) & 0xFFF), want, seen);
+                else
+                    mismatch(m, "event %u (accept edge %lld, crossing %d): channel %d result of "
+                                "central index %lld expected %04x seen %04x",
+                             a->event, (long long)a->cycle, a->crossing, g,
+                             (long long)(a->central & 0xFFF), want, seen);
+                errors++;
+            }
+        }
+        return errors;
+    }
+
+    /* zero suppression: records carry their channel numbers */
+    int h = 0, previous = -1;
+    while (h + per + 1 <= halves && errors < 8) {
+        int channel = halfword(beats, h);
+        if (channel <= previous || channel >= m->channels) break;
+        for (int g = previous + 1; g < channel; g++) {
+            if (a->pass[g]) {
+                mismatch(m, "event %u: channel %d passes zero suppression but has no record",
+                         a->event, g);
+                errors++;
+            }
+        }
+        if (!a->pass[channel]) {
+            mismatch(m, "event %u: channel %d fails zero suppression but has a record", a->event,
+                     channel);
+            errors++;
+        }
+        for (int i = 0; i < per; i++) {
+            uint16_t seen = halfword(beats, h + 1 + i);
+            uint16_t want = a->expect[channel * per + i];
+            if (seen != want) {
+                mismatch(m, "event %u (accept edge %lld, crossing %d): channel %d %s %d expected "
+                            "%04x seen %04x",
+                         a->event, (long long)a->cycle, a->crossing, channel,
+                         i < a->window ? "sample" : "result", i, want, seen);
+                errors++;
+            }
+        }
+        previous = channel;
+        h += per + 1;
+    }
+    for (int g = previous + 1; g < m->channels && errors < 8; g++) {
+        if (a->pass[g]) {
+            mismatch(m, "event %u: channel %d passes zero suppression but has no record", a->event,
+                     g);
+            errors++;
+        }
+    }
+    if (halves - h >= 4 || halves - h < 0) {
+        mismatch(m, "event %u: %d halfwords left after the records (expected padding under 4)",
+                 a->event, halves - h);
+        errors++;
+    }
+    for (; h < halves && errors < 8; h++) {
+        if (halfword(beats, h) != 0) {
+            mismatch(m, "event %u: padding halfword %d is %04x", a->event, h, halfword(beats, h));
+            errors++;
+        }
+    }
+    return errors;
+}
+
+static int check_event(eb_model *m, const uint64_t *beats, int count) {
+    int errors = 0;
+    uint64_t b0 = beats[0];
+    uint64_t b1 = count > 1 ? beats[1] : 0;
+    uint64_t tr = beats[count - 1];
+    uint32_t event = (uint32_t)((b0 >> 16) & 0xFFFFFF);
+    int ecr = (int)((b0 >> 40) & 0xFF);
+
+    if (count < 3) {
+        mismatch(m, "event of %d beats (minimum 3), first beat %016llx", count,
+                 (unsigned long long)b0);
+        return 1;
+    }
+    if ((b0 >> 56) != 0xEB || ((b0 >> 48) & 0xFF) != 0x01 || ((b0 >> 12) & 0xF)) {
+        mismatch(m, "event header beat 0 %016llx has a wrong marker, version or zero field",
+                 (unsigned long long)b0);
+        errors++;
+    }
+
+    /* find its accept, skipping lost ones */
+    while (m->accept_head < m->accept_count) {
+        accept_t *a = &m->accepts[m->accept_head];
+        if (a->event == event && a->ecr == ecr) break;
+        errors += lose_accept(m, m->accept_head);
+        m->lost_since_event++;
+        m->accept_head++;
+    }
+    if (m->accept_head >= m->accept_count) {
+        mismatch(m, "event %u ECR %d (beat 0 %016llx) has no pending accept", event, ecr,
+                 (unsigned long long)b0);
+        return errors + 1;
+    }
+    int i = m->accept_head++;
+    accept_t *a = &m->accepts[i];
+    a->first_beat = m->beat_first;
+    a->last_beat = m->cycle;
+
+    int flags = (int)((b1 >> 32) & 0xFF);
+    int trailer_flags = (int)((tr >> 48) & 0xFF);
+    int overflow = flags & 1;
+    int data_lost = (flags >> 1) & 1;
+    int lost_flag = (flags >> 2) & 1;
+    int empty = overflow || data_lost;
+    m->stat[EB_STAT_EVENTS]++;
+    if (lost_flag != (m->lost_since_event > 0)) {
+        mismatch(m, "event %u (accept edge %lld): accept-lost flag %d, expected %d (%d accepts lost "
+                    "since the previous event)",
+                 event, (long long)a->cycle, lost_flag, m->lost_since_event > 0,
+                 m->lost_since_event);
+        errors++;
+    }
+    m->lost_since_event = 0;
+
+    m->readout_change = m->cycle;
+    if (m->cycle > m->counters_cleared) {
+        m->events_sent++;
+        if (data_lost) m->data_lost_sent++;
+    }
+    if (data_lost) readout_flag(m, 4, a->cycle, m->beat_first);
+    if (overflow) {
+        int queue_upper, runs_upper;
+        if (a->cycle > m->counters_cleared) m->overflow_counted++;
+        readout_flag(m, 2, a->cycle, a->cycle);
+        occupancy_bounds(m, i, &queue_upper, &runs_upper);
+        a->status = ACC_OVERFLOW;
+        assign_run(m, i);
+        m->stat[EB_STAT_EVENTS_OVERFLOW]++;
+        if (queue_upper < 16 && runs_upper < 4 && !a->stall_epoch) {
+            mismatch(m, "event %u (accept edge %lld) is an overflow event but the queue held at most "
+                        "%d entries and the run FIFO at most %d",
+                     event, (long long)a->cycle, queue_upper, runs_upper);
+            errors++;
+        }
+        if (a->stall_epoch) {
+            int queued_before;
+            int earlier = stall_first_overflow(m, i, &queued_before);
+            if (!earlier && queued_before < 16) {
+                mismatch(m, "event %u overflowed after only %d queued accepts with the stream held",
+                         event, queued_before);
+                errors++;
+            }
+            if (stall_runs(m, i) > 4) {
+                mismatch(m, "event %u opened a fifth overflow run with the stream held (expected the "
+                            "accept lost)",
+                         event);
+                errors++;
+            }
+        }
+    } else {
+        a->status = ACC_QUEUED;
+        if (a->stall_epoch) {
+            int queued_before;
+            if (stall_first_overflow(m, i, &queued_before)) {
+                mismatch(m, "event %u (accept edge %lld) was queued after an earlier accept "
+                            "overflowed with the stream held",
+                         event, (long long)a->cycle);
+                errors++;
+            }
+        }
+        if (a->data_lost_required && !data_lost) {
+            mismatch(m, "event %u (accept edge %lld, central index %lld) needs rows not written "
+                        "since reset but has no data-lost flag",
+                     event, (long long)a->cycle, (long long)(a->central & 0xFFF));
+            errors++;
+        }
+        if (data_lost) {
+            /* the copy is decided before the first beat turns valid */
+            int64_t latest = seq_at(m, m->beat_first);
+            int64_t age = latest - (a->central - a->pre);
+            int limit = m->slices == 16 ? 125 : 126;
+            m->stat[EB_STAT_EVENTS_DATA_LOST]++;
+            if (!a->data_lost_required && age <= limit && latest - a->seq <= 1024) {
+                mismatch(m, "event %u (accept edge %lld, crossing seq %lld) has the data-lost flag "
+                            "but its first beat was valid in crossing seq %lld, when its oldest row "
+                            "was %lld crossings old (limit %d)",
+                         event, (long long)a->cycle, (long long)a->seq, (long long)latest,
+                         (long long)age, limit);
+                errors++;
+            }
+        }
+    }
+
+    /* header and trailer fields */
+    int expected_crossing = overflow ? 0 : a->crossing;
+    if ((int)(b0 & 0xFFF) != expected_crossing) {
+        mismatch(m, "event %u: crossing %d expected %d", event, (int)(b0 & 0xFFF),
+                 expected_crossing);
+        errors++;
+    }
+    int expected_flags = overflow | (data_lost << 1) | (lost_flag << 2) | (a->test_pulse << 3) |
+                         ((a->zs && !empty) << 4) | (empty << 5);
+    uint64_t expect1 = ((uint64_t)m->channels << 56) | ((uint64_t)a->window << 53) |
+                       ((uint64_t)a->pre << 50) | ((uint64_t)a->zs << 49) |
+                       ((uint64_t)a->latency << 40) | ((uint64_t)expected_flags << 32) |
+                       ((uint64_t)(empty ? 0 : (a->central & 0xFFF)) << 16);
+    if (b1 != expect1) {
+        mismatch(m, "event %u (accept edge %lld, crossing %d): header beat 1 expected %016llx seen "
+                    "%016llx",
+                 event, (long long)a->cycle, a->crossing, (unsigned long long)expect1,
+                 (unsigned long long)b1);
+        errors++;
+    }
+    uint64_t expect_trailer = (0xE0ull << 56) | ((uint64_t)expected_flags << 48) |
+                              ((uint64_t)event << 24) | (uint64_t)count;
+    if (tr != expect_trailer || trailer_flags != flags) {
+        mismatch(m, "event %u: trailer expected %016llx seen %016llx", event,
+                 (unsigned long long)expect_trailer, (unsigned long long)tr);
+        errors++;
+    }
+    if (empty && count != 3) {
+        mismatch(m, "event %u is empty but has %d beats", event, count);
+        errors++;
+    }
+    if (!empty && a->expect) errors += compare_records(m, a, beats, count);
+
+    if (m->verbose)
+        say(m, "note @%lld: event %u ECR %d crossing %d flags %02x beats %d", (long long)m->cycle,
+            event, ecr, a->crossing, flags, count);
+
+    free(a->expect);
+    free(a->pass);
+    a->expect = NULL;
+    a->pass = NULL;
+    return errors;
+}
+
+int eb_model_beat(eb_model *m, uint64_t data, int last, uint64_t valid_since) {
+    clear_message(m);
+    if (m->beat_count == m->beat_capacity) {
+        m->beat_capacity = m->beat_capacity ? 2 * m->beat_capacity : 4096;
+        m->beats = (uint64_t *)realloc(m->beats, sizeof(uint64_t) * (size_t)m->beat_capacity);
+    }
+    /* the copy of an event ends before its first beat turns valid */
+    if (m->beat_count == 0) m->beat_first = (int64_t)valid_since;
+    m->beats[m->beat_count++] = data;
+    if (!last) return 0;
+    int64_t before = m->stat[EB_STAT_MISMATCHES];
+    check_event(m, m->beats, m->beat_count);
+    m->beat_count = 0;
+    return (int)(m->stat[EB_STAT_MISMATCHES] - before);
+}
+
+int eb_model_events_pending(eb_model *m) {
+    return m->accept_count - m->accept_head;
+}
+
+int eb_model_finish(eb_model *m) {
+    clear_message(m);
+    int64_t before = m->stat[EB_STAT_MISMATCHES];
+    if (m->beat_count) mismatch(m, "stream ended inside an event (%d beats)", m->beat_count);
+    return (int)(m->stat[EB_STAT_MISMATCHES] - before);
+}
+
+const char *eb_model_message(eb_model *m) {
+    return m->message;
+}
+
+int eb_model_message_length(eb_model *m) {
+    return m->message_length;
+}
+
+int64_t eb_model_stat(eb_model *m, int which) {
+    if (which < 0 || which >= 16) return 0;
+    return m->stat[which];
+}
+
+int eb_model_phase(eb_model *m) {
+    return m->phase;
+}
+
+int eb_model_crossing(eb_model *m) {
+    return m->crossing;
+}
+
+int64_t eb_model_seq(eb_model *m) {
+    return m->in_reset ? -1 : m->seq;
+}
+
+int eb_model_synchronized(eb_model *m) {
+    return m->synchronized;
+}
+
+int eb_model_lane_state(eb_model *m, int lane) {
+    if (lane < 0 || lane >= m->slices) return 0;
+    return m->lane[lane].state;
+}
+
+int eb_model_orbit_length(eb_model *m) {
+    return orbit_length(config_at(m, m->seq));
+}
+
+int64_t eb_model_t0(eb_model *m, int64_t seq) {
+    const crossing_t *r = record_if(m, seq);
+    return r ? r->t0 : -1;
+}
+
+int eb_model_channel_flag(eb_model *m, int channel) {
+    if (channel < 0 || channel >= m->channels) return 0;
+    return m->channel_flag[channel];
+}
+
+int eb_model_result(eb_model *m, int64_t seq, int channel) {
+    const crossing_t *r = record_if(m, seq);
+    if (!r || !r->resulted || channel < 0 || channel >= m->channels) return -1;
+    return r->result[channel];
+}
+
+int eb_model_crossing_of(eb_model *m, int64_t seq) {
+    const crossing_t *r = record_if(m, seq);
+    return r ? r->crossing : -1;
+}
+
+int eb_model_valid_of(eb_model *m, int64_t seq) {
+    const crossing_t *r = record_if(m, seq);
+    return r ? r->sync : -1;
+}

@@ -1,0 +1,142 @@
+/* Eyebright-PPR transaction-level reference model */
+#ifndef EB_MODEL_H
+#define EB_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/*
+ * The model follows the block edge by edge at its ports and works on whole
+ * crossings inside. Every call that reports a port event refers to the edge
+ * of the latest eb_model_cycle() call, so a testbench calls eb_model_cycle()
+ * first on each rising edge, then reports the AXI4-Lite handshakes and stream
+ * beats of that edge, then asks for the expected outputs of that edge.
+ *
+ * Packed vectors use the DPI layout (svBitVecVal): 32-bit words, bit 0 of
+ * word 0 is bit 0 of the vector. Lane s sits in bits 16s+15:16s.
+ */
+
+typedef struct eb_model eb_model;
+
+/* Strobes as sampled on one edge */
+#define EB_STROBE_BCR 0x1
+#define EB_STROBE_ECR 0x2
+#define EB_STROBE_L1A 0x4
+#define EB_STROBE_TP 0x8
+
+/* AXI responses */
+#define EB_MODEL_OKAY 0
+#define EB_MODEL_SLVERR 2
+
+/* Options for eb_model_set_option */
+#define EB_OPT_CLEAR_OFFSET 1  /* words of a cleared channel unmask from edge write+1+value */
+#define EB_OPT_VERBOSE 2       /* 1 prints every event and commit */
+#define EB_OPT_STALL 3         /* 1 while TREADY is held low; the overflow rules then become exact */
+
+/* Life cycle */
+eb_model *eb_model_new(int num_slices);
+void eb_model_free(eb_model *m);
+void eb_model_set_option(eb_model *m, int option, int value);
+
+/* One rising edge: reset, strobes and input lanes as the block samples them */
+void eb_model_cycle(eb_model *m, int rst_n, int strobes, const uint32_t *lanes);
+
+/* AXI4-Lite write, reported on the edge where the later of the AW and W
+ * handshakes completes. Returns the expected BRESP. */
+int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb);
+
+/* AXI4-Lite read, reported on the edge of the R handshake with the edge of
+ * the AR handshake. Returns the expected RRESP, the expected data, and the
+ * bits of it that the specification fixes at that time (others are free). */
+int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
+                  uint32_t *check_mask);
+
+/* Expected output lanes of the current edge: tower lanes (16 bits each, six
+ * words written), jet lanes (two words written) and m_lane_sof. Returns 0 where
+ * the edge has no defined value, 1 otherwise. The first edge of a reset shows
+ * what came before it, and after the first BCR the not-valid frames in flight
+ * may keep their cadence or move with the new phase, so the lanes are free
+ * until the first frame of the new phase. */
+int eb_model_lanes(eb_model *m, uint32_t *tower, uint32_t *jet, int *sof);
+
+/* Expected tp_fire of the current edge */
+int eb_model_tp_fire(eb_model *m);
+
+/* 1 when busy must be high on the current edge (reset and the first 128
+ * crossings after it), 0 when it is free */
+int eb_model_busy_required(eb_model *m);
+
+/* Expected irq of the current edge: 0 or 1, or -1 where the timing that the
+ * specification leaves free decides it */
+int eb_model_irq(eb_model *m);
+
+/* 1 when the current edge is a reset edge after the first one, so AXI ready
+ * and valid outputs, irq and tp_fire must be low */
+int eb_model_in_reset(eb_model *m);
+
+/* One readout beat taken on the current edge, with the edge on which its
+ * TVALID rose. Returns 0, or the number of mismatches found when an event
+ * closes (see eb_model_message). */
+int eb_model_beat(eb_model *m, uint64_t data, int last, uint64_t valid_since);
+
+/* Accepts not yet seen as events */
+int eb_model_events_pending(eb_model *m);
+
+/* End of test: checks left-over expectations. Returns mismatches found. */
+int eb_model_finish(eb_model *m);
+
+/* Mismatches and notes reported by the latest call, one per line, and its
+ * length (0 when the latest call reported nothing) */
+const char *eb_model_message(eb_model *m);
+int eb_model_message_length(eb_model *m);
+
+/* Counters */
+#define EB_STAT_MISMATCHES 0
+#define EB_STAT_EVENTS 1        /* events compared */
+#define EB_STAT_EVENTS_OVERFLOW 2
+#define EB_STAT_EVENTS_DATA_LOST 3
+#define EB_STAT_ACCEPTS_LOST 4
+#define EB_STAT_AMBIGUOUS 5     /* spots where the outcome depends on timing the spec leaves free */
+#define EB_STAT_COMMITS 6
+#define EB_STAT_ACCEPTS 7
+#define EB_STAT_WRITES 8
+#define EB_STAT_READS_CHECKED 9
+#define EB_STAT_IDS 10          /* identifications in valid crossings */
+#define EB_STAT_LANE_ERRORS 11
+#define EB_STAT_PARITY_ERRORS 12
+int64_t eb_model_stat(eb_model *m, int which);
+
+/* Timing unit state of the current edge */
+int eb_model_phase(eb_model *m);
+int eb_model_crossing(eb_model *m);
+int64_t eb_model_seq(eb_model *m);      /* crossings since reset, -1 in reset */
+int eb_model_synchronized(eb_model *m);
+int eb_model_lane_state(eb_model *m, int lane); /* 0 unlocked, 1 check, 2 locked */
+int eb_model_orbit_length(eb_model *m);  /* active, in crossings */
+int64_t eb_model_t0(eb_model *m, int64_t seq); /* edge of phase 0 of a crossing, -1 unknown */
+
+/* Sticky error flag of global channel g */
+int eb_model_channel_flag(eb_model *m, int channel);
+
+/* Results for measurements: the result word of crossing seq and global
+ * channel g (bits as in the result word), -1 when not yet known or gone */
+int eb_model_result(eb_model *m, int64_t seq, int channel);
+/* Crossing number of crossing seq, and its frame validity (1 valid) */
+int eb_model_crossing_of(eb_model *m, int64_t seq);
+int eb_model_valid_of(eb_model *m, int64_t seq);
+
+/* Stand-alone pieces shared with the crosscheck script */
+/* Five-tap filter over d[0..n-1] with zero history: sum[i] is the exact sum
+ * for y[i-2] (window ending at d[i]) and y[i] the dropped and clipped value. */
+void eb_model_fir(const int32_t *coef, int drop, const int32_t *d, int n, int64_t *sum,
+                  int32_t *y);
+uint16_t eb_model_crc16(const uint16_t *words, int n);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

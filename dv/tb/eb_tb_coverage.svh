@@ -1,0 +1,132 @@
+// Functional coverage of the test plan
+
+class eb_coverage;
+  // event
+  int event_window;
+  int event_pre;
+  int event_zs;
+  int event_overflow;
+  int event_data_lost;
+  int event_accept_lost;
+  int event_test_pulse;
+  int event_beats_class;
+
+  // frame
+  int frame_commit;
+  int frame_empty;
+  int frame_test_pulse;
+  int frame_not_valid;
+  int frame_any_id;
+  int frame_any_saturated;
+  int frame_any_masked;
+
+  // lanes and injected errors
+  int lane_skew;
+  int parity_channel;
+  int parity_position;
+
+  // AXI4-Lite
+  int axil_write;
+  int axil_response;
+  int axil_region;
+
+  covergroup event_cg;
+    window: coverpoint event_window {bins w[] = {[1 : 7]};}
+    pre: coverpoint event_pre {bins p[] = {[0 : 6]};}
+    zs: coverpoint event_zs;
+    overflow: coverpoint event_overflow;
+    data_lost: coverpoint event_data_lost;
+    accept_lost: coverpoint event_accept_lost;
+    test_pulse: coverpoint event_test_pulse;
+    size: coverpoint event_beats_class {
+      bins empty = {0}; bins short_event = {1}; bins long_event = {2};
+    }
+    window_zs: cross window, zs;
+    kind: cross overflow, data_lost, test_pulse;
+  endgroup
+
+  covergroup frame_cg;
+    commit: coverpoint frame_commit;
+    empty: coverpoint frame_empty;
+    test_pulse: coverpoint frame_test_pulse;
+    not_valid: coverpoint frame_not_valid;
+    any_id: coverpoint frame_any_id;
+    any_saturated: coverpoint frame_any_saturated;
+    any_masked: coverpoint frame_any_masked;
+    id_masked: cross any_id, any_masked;
+  endgroup
+
+  covergroup lane_cg;
+    skew: coverpoint lane_skew {bins s[] = {[0 : 14]};}
+  endgroup
+
+  covergroup parity_cg;
+    channel: coverpoint parity_channel {bins c[] = {[0 : 14]};}
+    position: coverpoint parity_position {bins p[] = {[-2 : 2]}; bins outside = default;}
+  endgroup
+
+  covergroup axil_cg;
+    write: coverpoint axil_write;
+    response: coverpoint axil_response {bins okay = {0}; bins slverr = {2};}
+    region: coverpoint axil_region {
+      bins global_register = {0};
+      bins pattern = {1};
+      bins rate = {2};
+      bins channel = {3};
+      bins lane = {4};
+      bins unmapped = {5};
+    }
+    write_response: cross write, response;
+  endgroup
+
+  function new();
+    event_cg  = new;
+    frame_cg  = new;
+    lane_cg   = new;
+    parity_cg = new;
+    axil_cg   = new;
+  endfunction
+
+  function void sample_event(bit [63:0] header1, int beats);
+    event_window = int'(header1[55:53]);
+    event_pre = int'(header1[52:50]);
+    event_zs = int'(header1[49]);
+    event_overflow = int'(header1[32]);
+    event_data_lost = int'(header1[33]);
+    event_accept_lost = int'(header1[34]);
+    event_test_pulse = int'(header1[35]);
+    event_beats_class = beats <= 3 ? 0 : beats < 64 ? 1 : 2;
+    event_cg.sample();
+  endfunction
+
+  function void sample_frame(bit [15:0] header, bit [7:0] tower_flags);
+    frame_commit = int'(header[0]);
+    frame_empty = int'(header[1]);
+    frame_test_pulse = int'(header[2]);
+    frame_not_valid = int'(header[3]);
+    frame_any_id = int'(tower_flags[5]);
+    frame_any_saturated = int'(tower_flags[6]);
+    frame_any_masked = int'(tower_flags[7]);
+    frame_cg.sample();
+  endfunction
+
+  function void sample_lane(int skew);
+    lane_skew = skew;
+    lane_cg.sample();
+  endfunction
+
+  function void sample_parity(int channel, int position);
+    parity_channel  = channel;
+    parity_position = position;
+    parity_cg.sample();
+  endfunction
+
+  function void sample_axil(bit write, bit [1:0] response, bit [15:0] addr);
+    axil_write = int'(write);
+    axil_response = int'(response);
+    axil_region = addr < 16'h1000 ? 0 : addr < 16'h3000 ? 1 : addr < 16'h4000 ? 2 :
+        addr[9:6] != 4'hF ? 3 : 4;
+    if (response != 0) axil_region = 5;
+    axil_cg.sample();
+  endfunction
+endclass

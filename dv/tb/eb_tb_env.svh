@@ -1,0 +1,218 @@
+// Environment: samples every agent on the rising edge and drives on the falling edge
+
+typedef class eb_test_base;
+
+class eb_env;
+  eb_knobs           knobs;
+  virtual eb_port_if port;
+  virtual eb_axil_if axil_vif;
+  virtual eb_axis_if axis_vif;
+  eb_scoreboard      sb;
+  eb_coverage        cov;
+  eb_frontend        fe;
+  eb_strobe_driver   strobes;
+  eb_axil_master     axil;
+  eb_axis_sink       sink;
+  eb_frame_monitor   frames;
+  eb_event_monitor   events;
+  eb_test_base       test;
+
+  longint            cycle;
+  event              sampled;
+  int                reset_edges;
+  bit                previous_rst_n   = 1;
+  bit                bcr_since_reset;
+  longint            last_progress;
+  int                last_completed;
+  longint            last_beats;
+  string             stop_reason;
+
+  function new(eb_knobs knobs, virtual eb_port_if port, virtual eb_axil_if axil_vif,
+               virtual eb_axis_if axis_vif);
+    this.knobs = knobs;
+    this.port = port;
+    this.axil_vif = axil_vif;
+    this.axis_vif = axis_vif;
+    sb = new(knobs.num_slices, knobs.print_limit);
+    eb_model_set_option(sb.model, OPT_VERBOSE, knobs.verbose);
+    cov = new;
+    fe = new(knobs);
+    strobes = new(knobs);
+    axil = new(axil_vif, knobs, sb, cov);
+    events = new(sb, cov);
+    sink = new(axis_vif, knobs, sb, events);
+    frames = new(port, sb, cov, knobs.num_slices);
+    foreach (fe.lanes[s]) cov.sample_lane(fe.lanes[s].skew);
+    reset_edges = 4;
+  endfunction
+
+  function void init_signals();
+    port.rst_n = 0;
+    port.lane_data = '0;
+    port.bcr_strobe = 0;
+    port.ecr_strobe = 0;
+    port.l1a_strobe = 0;
+    port.tp_request = 0;
+    axil_vif.awvalid = 0;
+    axil_vif.wvalid = 0;
+    axil_vif.arvalid = 0;
+    axil_vif.bready = 0;
+    axil_vif.rready = 0;
+    axil_vif.awaddr = '0;
+    axil_vif.wdata = '0;
+    axil_vif.wstrb = '0;
+    axil_vif.araddr = '0;
+    axis_vif.tready = 0;
+  endfunction
+
+  function int strobes_now();
+    return (port.bcr_strobe ? STROBE_BCR : 0) | (port.ecr_strobe ? STROBE_ECR : 0) |
+        (port.l1a_strobe ? STROBE_L1A : 0) | (port.tp_request ? STROBE_TP : 0);
+  endfunction
+
+  function void check_reset_outputs();
+    if (axil_vif.awready !== 0 || axil_vif.wready !== 0 || axil_vif.arready !== 0 ||
+        axil_vif.bvalid !== 0 || axil_vif.rvalid !== 0)
+      sb.error("rst_n low", "AXI ready and valid outputs low", $sformatf(
+               "awready %b wready %b arready %b bvalid %b rvalid %b",
+               axil_vif.awready,
+               axil_vif.wready,
+               axil_vif.arready,
+               axil_vif.bvalid,
+               axil_vif.rvalid
+               ));
+    if (axis_vif.tvalid !== 0)
+      sb.error("rst_n low", "TVALID low", $sformatf("%b", axis_vif.tvalid));
+    if (port.irq !== 0) sb.error("rst_n low", "irq low", $sformatf("%b", port.irq));
+  endfunction
+
+  function void sample ();
+    bit first_reset_edge = previous_rst_n && !port.rst_n;
+    cycle++;
+    sb.step(port.rst_n, strobes_now(), port.lane_data);
+    if (knobs.verbose && strobes_now() != 0)
+      $display(
+          "@%0d strobes %b (bcr ecr l1a tp = 1 2 4 8) at crossing %0d phase %0d seq %0d",
+          cycle,
+          4'(strobes_now()),
+          eb_model_crossing(
+              sb.model
+          ),
+          eb_model_phase(
+              sb.model
+          ),
+          eb_model_seq(
+              sb.model
+          )
+      );
+    if (eb_model_in_reset(sb.model)) check_reset_outputs();
+    if (!first_reset_edge) begin
+      if (port.tp_fire !== 1'(eb_model_tp_fire(sb.model)))
+        sb.error("tp_fire", $sformatf("%0d", eb_model_tp_fire(sb.model)), $sformatf(
+                 "%b", port.tp_fire));
+      if (eb_model_irq(sb.model) >= 0 && port.irq !== 1'(eb_model_irq(sb.model)))
+        sb.error("irq, the OR of the enabled sticky flags", $sformatf("%0d", eb_model_irq(sb.model)
+                 ), $sformatf("%b", port.irq));
+      if (eb_model_busy_required(sb.model) && port.busy !== 1)
+        sb.error(
+            $sformatf(
+            "busy in reset or the first 128 crossings (crossing seq %0d)", eb_model_seq(sb.model)),
+            "1", $sformatf("%b", port.busy));
+    end
+    frames.sample();
+    axil.sample(cycle, !port.rst_n);
+    sink.sample(cycle, !port.rst_n);
+    if (!port.rst_n) sink.reset();
+    previous_rst_n = port.rst_n;
+
+    // watchdog
+    if (axil.completed != last_completed || sink.beat_count != last_beats ||
+        (!axil.busy() && (eb_model_events_pending(
+            sb.model
+        ) == 0 || sink.stalled || knobs.tready_per_cent == 0)) || !port.rst_n) begin
+      last_progress = cycle;
+      last_completed = axil.completed;
+      last_beats = sink.beat_count;
+    end else if (cycle - last_progress > knobs.watchdog) begin
+      stop_reason = $sformatf(
+          "no progress for %0d cycles (AXI %s, %0d events pending)",
+          knobs.watchdog,
+          axil.busy() ? "busy" : "idle",
+          eb_model_events_pending(
+              sb.model
+          )
+      );
+      if (test != null) test.fail(stop_reason);
+      $display("FAIL %s: %s", knobs.test_name, stop_reason);
+      $fatal(1, "watchdog");
+    end
+    ->sampled;
+  endfunction
+
+  function void drive();
+    int s;
+    bit rst_n = 1;
+    if (reset_edges > 0) begin
+      rst_n = 0;
+      reset_edges--;
+    end
+    // transfers in flight die with a reset; ones posted during it start after it
+    if (!rst_n && port.rst_n) axil.abort();
+    port.rst_n = rst_n;
+    if (!rst_n) begin
+      fe.stop();
+      bcr_since_reset = 0;
+      port.lane_data  = '0;
+      void'(strobes.next(0));
+      port.bcr_strobe = 0;
+      port.ecr_strobe = 0;
+      port.l1a_strobe = 0;
+      port.tp_request = 0;
+    end else begin
+      fe.step();
+      port.lane_data = fe.words();
+      s = strobes.next(1);
+      port.bcr_strobe = (s & STROBE_BCR) != 0;
+      port.ecr_strobe = (s & STROBE_ECR) != 0;
+      port.l1a_strobe = (s & STROBE_L1A) != 0;
+      port.tp_request = (s & STROBE_TP) != 0;
+      if (s & STROBE_BCR) begin
+        if (knobs.follow_bcr == 2 || (knobs.follow_bcr == 1 && !bcr_since_reset))
+          fe.realign_next = 1;
+        bcr_since_reset = 1;
+      end
+    end
+    axil.drive(rst_n);
+    sink.drive(rst_n);
+  endfunction
+
+  // Test helpers
+  task wait_cycles(int n);
+    repeat (n) @(sampled);
+  endtask
+
+  task reset(int edges);
+    reset_edges = edges;
+    wait_cycles(edges + 1);
+  endtask
+
+  task write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+    eb_axil_txn t = axil.post_write(addr, data, strb);
+    while (!t.done) @(sampled);
+  endtask
+
+  task read(bit [15:0] addr, output bit [31:0] data);
+    eb_axil_txn t = axil.post_read(addr);
+    while (!t.done) @(sampled);
+    data = t.rdata;
+  endtask
+
+  task wait_axil_idle();
+    while (axil.busy()) @(sampled);
+  endtask
+
+  // wait until the front end shows a given crossing and phase for the next edge
+  task wait_front_end(int crossing, int phase);
+    do @(sampled); while (!(fe.next_crossing() == crossing && fe.next_phase() == phase));
+  endtask
+endclass

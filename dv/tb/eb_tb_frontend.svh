@@ -1,0 +1,256 @@
+// Front end: crossing timebase, ADC samples with pulses and noise, deserializer lanes
+
+typedef class eb_frontend;
+
+class eb_pulse;
+  int     channel;
+  longint start;  // pulse table steps after the start of front-end crossing 0
+  int     amplitude;
+
+  function new(int channel, longint start, int amplitude);
+    this.channel = channel;
+    this.start = start;
+    this.amplitude = amplitude;
+  endfunction
+endclass
+
+class eb_lane_driver;
+  int             lane;
+  int             skew;
+  bit             lost;
+  bit             markers                                                               = 1;
+  bit      [15:0] history                                                     [16];
+  eb_pulse        active                                                      [15] [$];
+  longint         last_pulse                                                  [15];
+  longint         parity_seq                                                  [ $];
+  int             parity_channel                                              [ $];
+  int             pedestal                                                    [15];
+  int             override[longint];  // raw code of (crossing * 16 + channel)
+
+  function new(int lane, int skew, int pedestal);
+    this.lane = lane;
+    this.skew = skew;
+    foreach (this.pedestal[c]) this.pedestal[c] = pedestal;
+    foreach (last_pulse[c]) last_pulse[c] = -1000;
+  endfunction
+
+  function void clear();
+    foreach (history[i]) history[i] = '0;
+    foreach (active[c]) active[c].delete();
+    foreach (last_pulse[c]) last_pulse[c] = -1000;
+    parity_seq.delete();
+    parity_channel.delete();
+    override.delete();
+  endfunction
+
+  // an injected parity error on the word of (front-end crossing, channel)
+  function void inject_parity(longint seq, int channel);
+    parity_seq.push_back(seq);
+    parity_channel.push_back(channel);
+  endfunction
+
+  function int signal(eb_frontend fe, int c, longint n);
+    int value = pedestal[c] + fe.noise_sample();
+    longint now = n * fe.steps_per_crossing;
+    for (int i = active[c].size() - 1; i >= 0; i--) begin
+      longint t = now - active[c][i].start;
+      if (t >= fe.entries) active[c].delete(i);
+      else if (t >= 0)
+        value += int'((longint'(active[c][i].amplitude) * fe.shape[t] + 32768) >>> 16);
+    end
+    if (value < 0) value = 0;
+    if (value > 16383) value = 16383;
+    return value;
+  endfunction
+
+  function bit [15:0] next_word(eb_frontend fe);
+    bit [15:0] word;
+    int c = fe.phase;
+    bit flip = 0;
+    word[13:0] = 14'(signal(fe, c, fe.seq));
+    if (override.exists(fe.seq * 16 + c)) begin
+      word[13:0] = 14'(override[fe.seq*16+c]);
+      override.delete(fe.seq * 16 + c);
+    end
+    word[14] = markers && fe.crossing == 0 && c == 0;
+    word[15] = ^word[14:0];
+    for (int i = parity_seq.size() - 1; i >= 0; i--) begin
+      if (parity_seq[i] == fe.seq && parity_channel[i] == c) begin
+        flip = 1;
+        parity_seq.delete(i);
+        parity_channel.delete(i);
+      end else if (parity_seq[i] < fe.seq) begin
+        parity_seq.delete(i);
+        parity_channel.delete(i);
+      end
+    end
+    if (fe.knobs.parity_per_million > 0 && $urandom_range(0, 999999) < fe.knobs.parity_per_million)
+      flip = 1;
+    if (flip) word[15] = ~word[15];
+    if (lost) word = '0;
+    for (int i = 15; i > 0; i--) history[i] = history[i-1];
+    history[0] = word;
+    return history[skew];
+  endfunction
+endclass
+
+class eb_frontend;
+  eb_knobs       knobs;
+  int            phase;
+  int            crossing;
+  longint        seq;
+  int            orbit_length;
+  bit            running;
+  bit            realign_next;
+  int            shape             [];
+  int            entries;
+  int            steps_per_ns            = 4;
+  int            steps_per_crossing      = 100;
+  int            noise             [];
+  int            noise_index;
+  int            coefficients      [5 ];
+  int            drop;
+  bit            tables_ok;
+  eb_lane_driver lanes             [];
+  eb_pulse       log               [$ ];
+
+  function new(eb_knobs knobs);
+    this.knobs = knobs;
+    orbit_length = knobs.orbit_length;
+    lanes = new[knobs.num_slices];
+    foreach (lanes[s]) lanes[s] = new(s, knobs.skew[s], knobs.pedestal);
+    tables_ok = load_tables();
+  endfunction
+
+  // Tables written by dv/scripts/pulses.py
+  function bit load_tables();
+    int    fd;
+    int    value;
+    string key;
+    string line;
+    fd = $fopen({knobs.pulse_dir, "/pulse_info.txt"}, "r");
+    if (fd == 0) return 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if ($sscanf(line, "steps_per_ns %d", value) == 1) steps_per_ns = value;
+      else if ($sscanf(line, "entries %d", value) == 1) entries = value;
+      else if ($sscanf(line, "drop %d", value) == 1) drop = value;
+      else if ($sscanf(
+              line,
+              "coefficients %d %d %d %d %d",
+              coefficients[0],
+              coefficients[1],
+              coefficients[2],
+              coefficients[3],
+              coefficients[4]
+          ) == 5);
+    end
+    $fclose(fd);
+    steps_per_crossing = 25 * steps_per_ns;
+    if (entries <= 0) return 0;
+    shape = new[entries];
+    fd = $fopen({knobs.pulse_dir, "/pulse_shape.hex"}, "r");
+    if (fd == 0) return 0;
+    for (int i = 0; i < entries; i++) if ($fscanf(fd, "%h", shape[i]) != 1) return 0;
+    $fclose(fd);
+    noise = new[65536];
+    fd = $fopen({knobs.pulse_dir, "/noise.hex"}, "r");
+    if (fd == 0) return 0;
+    for (int i = 0; i < 65536; i++) begin
+      if ($fscanf(fd, "%h", value) != 1) return 0;
+      noise[i] = value >= 32768 ? value - 65536 : value;
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  function int noise_sample();
+    int n = noise[noise_index];
+    noise_index = (noise_index + 1) & 16'hFFFF;
+    return int'((longint'(n) * knobs.noise_sigma + 32768) >>> 16);
+  endfunction
+
+  function void stop();
+    running = 0;
+    realign_next = 0;
+    foreach (lanes[s]) lanes[s].clear();
+  endfunction
+
+  // state for the next edge
+  function void step();
+    if (!running) begin
+      running = 1;
+      phase = 0;
+      crossing = 0;
+      seq = 0;
+    end else if (realign_next) begin
+      realign_next = 0;
+      phase = 0;
+      crossing = 0;
+      seq++;
+    end else if (phase == 14) begin
+      phase = 0;
+      crossing = (crossing + 1 >= orbit_length) ? 0 : crossing + 1;
+      seq++;
+    end else begin
+      phase++;
+    end
+    if (phase == 0) random_pulses();
+  endfunction
+
+  function bit [255:0] words();
+    bit [255:0] all = '0;
+    foreach (lanes[s]) all[16*s+:16] = lanes[s].next_word(this);
+    return all;
+  endfunction
+
+  function void add_pulse(int g, longint pulse_seq, int offset_steps, int amplitude);
+    eb_pulse p = new(g, pulse_seq * steps_per_crossing + offset_steps, amplitude);
+    lanes[g/15].active[g%15].push_back(p);
+    lanes[g/15].last_pulse[g%15] = pulse_seq;
+    if (knobs.pulse_log) log.push_back(p);
+  endfunction
+
+  function void set_sample(int g, longint sample_seq, int raw);
+    lanes[g/15].override[sample_seq*16+g%15] = raw;
+  endfunction
+
+  // front-end crossing and phase of the next edge
+  function int next_phase();
+    if (!running || realign_next || phase == 14) return 0;
+    return phase + 1;
+  endfunction
+
+  function int next_crossing();
+    if (!running || realign_next) return 0;
+    if (phase == 14) return (crossing + 1 >= orbit_length) ? 0 : crossing + 1;
+    return crossing;
+  endfunction
+
+  function longint next_seq();
+    if (!running) return 0;
+    if (realign_next || phase == 14) return seq + 1;
+    return seq;
+  endfunction
+
+  function int random_amplitude();
+    if (knobs.pulse_saturated_per_mille > 0 && $urandom_range(
+            0, 999
+        ) < knobs.pulse_saturated_per_mille)
+      return 16383 * (150 + $urandom_range(0, 4850)) / 100;
+    return $urandom_range(knobs.pulse_min_amplitude, knobs.pulse_max_amplitude);
+  endfunction
+
+  function void random_pulses();
+    if (knobs.pulse_per_mille == 0) return;
+    foreach (lanes[s]) begin
+      for (int c = 0; c < 15; c++) begin
+        if ($urandom_range(0, 999) >= knobs.pulse_per_mille) continue;
+        if (lanes[s].last_pulse[c] + knobs.pulse_isolation > seq + 1) continue;
+        add_pulse(15 * s + c, seq + 1, $urandom_range(0, steps_per_crossing - 1),
+                  random_amplitude());
+      end
+    end
+  endfunction
+endclass

@@ -1,0 +1,176 @@
+// Eyebright-PPR top-level testbench classes
+package eb_tb_pkg;
+
+  // Reference model
+  import "DPI-C" function chandle eb_model_new(int num_slices);
+  import "DPI-C" function void eb_model_free(chandle m);
+  import "DPI-C" function void eb_model_set_option(
+    chandle m,
+    int option,
+    int value
+  );
+  import "DPI-C" function void eb_model_cycle(
+    chandle m,
+    int rst_n,
+    int strobes,
+    input bit [255:0] lanes
+  );
+  import "DPI-C" function int eb_model_write(
+    chandle m,
+    int unsigned addr,
+    int unsigned data,
+    int unsigned strb
+  );
+  import "DPI-C" function int eb_model_read(
+    chandle m,
+    int unsigned addr,
+    longint unsigned ar_cycle,
+    output int unsigned data,
+    output int unsigned check_mask
+  );
+  import "DPI-C" function int eb_model_lanes(
+    chandle m,
+    output bit [191:0] tower,
+    output bit [63:0] jet,
+    output int sof
+  );
+  import "DPI-C" function int eb_model_tp_fire(chandle m);
+  import "DPI-C" function int eb_model_busy_required(chandle m);
+  import "DPI-C" function int eb_model_irq(chandle m);
+  import "DPI-C" function int eb_model_in_reset(chandle m);
+  import "DPI-C" function int eb_model_beat(
+    chandle m,
+    longint unsigned data,
+    int last,
+    longint unsigned valid_since
+  );
+  import "DPI-C" function int eb_model_events_pending(chandle m);
+  import "DPI-C" function int eb_model_finish(chandle m);
+  import "DPI-C" function string eb_model_message(chandle m);
+  import "DPI-C" function int eb_model_message_length(chandle m);
+  import "DPI-C" function longint eb_model_stat(
+    chandle m,
+    int which
+  );
+  import "DPI-C" function int eb_model_phase(chandle m);
+  import "DPI-C" function int eb_model_crossing(chandle m);
+  import "DPI-C" function longint eb_model_seq(chandle m);
+  import "DPI-C" function int eb_model_synchronized(chandle m);
+  import "DPI-C" function int eb_model_lane_state(
+    chandle m,
+    int lane
+  );
+  import "DPI-C" function int eb_model_orbit_length(chandle m);
+  import "DPI-C" function longint eb_model_t0(
+    chandle m,
+    longint seq
+  );
+  import "DPI-C" function int eb_model_channel_flag(
+    chandle m,
+    int channel
+  );
+  import "DPI-C" function int eb_model_result(
+    chandle m,
+    longint seq,
+    int channel
+  );
+  import "DPI-C" function int eb_model_crossing_of(
+    chandle m,
+    longint seq
+  );
+  import "DPI-C" function int eb_model_valid_of(
+    chandle m,
+    longint seq
+  );
+
+  localparam int STROBE_BCR = 1;
+  localparam int STROBE_ECR = 2;
+  localparam int STROBE_L1A = 4;
+  localparam int STROBE_TP = 8;
+
+  localparam int OPT_CLEAR_OFFSET = 1;
+  localparam int OPT_VERBOSE = 2;
+  localparam int OPT_STALL = 3;
+
+  localparam int STAT_MISMATCHES = 0;
+  localparam int STAT_EVENTS = 1;
+  localparam int STAT_EVENTS_OVERFLOW = 2;
+  localparam int STAT_EVENTS_DATA_LOST = 3;
+  localparam int STAT_ACCEPTS_LOST = 4;
+  localparam int STAT_AMBIGUOUS = 5;
+  localparam int STAT_COMMITS = 6;
+  localparam int STAT_ACCEPTS = 7;
+  localparam int STAT_WRITES = 8;
+  localparam int STAT_READS = 9;
+  localparam int STAT_IDS = 10;
+  localparam int STAT_LANE_ERRORS = 11;
+  localparam int STAT_PARITY_ERRORS = 12;
+
+  // Register map
+  localparam bit [15:0] REG_ID = 16'h0000;
+  localparam bit [15:0] REG_COMMIT = 16'h0004;
+  localparam bit [15:0] REG_STATUS = 16'h0008;
+  localparam bit [15:0] REG_STICKY = 16'h000C;
+  localparam bit [15:0] REG_IRQ_ENABLE = 16'h0010;
+  localparam bit [15:0] REG_COMMAND = 16'h0014;
+  localparam bit [15:0] REG_ORBIT_COUNT = 16'h0018;
+  localparam bit [15:0] REG_EVENT_NUMBER = 16'h001C;
+  localparam bit [15:0] REG_OVERFLOW_COUNT = 16'h0020;
+  localparam bit [15:0] REG_DATA_LOST_COUNT = 16'h0024;
+  localparam bit [15:0] REG_EVENT_COUNT = 16'h0028;
+  localparam bit [15:0] REG_ORBIT_LENGTH = 16'h0040;
+  localparam bit [15:0] REG_VETO = 16'h0044;
+  localparam bit [15:0] REG_SAT_CODE = 16'h0048;
+  localparam bit [15:0] REG_DECISION_TABLE = 16'h004C;
+  localparam bit [15:0] REG_READOUT_CONFIG = 16'h0050;
+  localparam bit [15:0] REG_BUSY_CONFIG = 16'h0054;
+  localparam bit [15:0] REG_TP_CONFIG = 16'h0058;
+  localparam bit [15:0] REG_TP_REPEAT = 16'h005C;
+  localparam bit [15:0] REG_RATE_CONFIG = 16'h0060;
+  localparam bit [15:0] REG_SPY_CONFIG = 16'h0064;
+  localparam bit [15:0] REG_PLAYBACK_CONFIG = 16'h0068;
+  localparam bit [15:0] REG_BUNCH_PATTERN = 16'h1000;
+  localparam bit [15:0] REG_RATE = 16'h3000;
+
+  localparam int WORD_ALIGN = 0;
+  localparam int WORD_PED_CONFIG = 1;
+  localparam int WORD_PED_LOAD = 2;
+  localparam int WORD_PED_VALUE = 3;
+  localparam int WORD_PED_AVERAGE = 4;
+  localparam int WORD_COEF01 = 5;
+  localparam int WORD_COEF23 = 6;
+  localparam int WORD_COEF4 = 7;
+  localparam int WORD_PEAK_THR = 8;
+  localparam int WORD_SAT_THR = 9;
+  localparam int WORD_RANGE_THR = 10;
+  localparam int WORD_CAL = 11;
+  localparam int WORD_NOISE_CUT = 12;
+  localparam int WORD_ZS_THR = 13;
+  localparam int WORD_CH_STATUS = 15;
+
+  localparam int WORD_LANE_STATUS = 0;
+  localparam int WORD_LANE_ERRORS = 1;
+  localparam int WORD_LANE_STICKY = 2;
+  localparam int WORD_SPY_ADDR = 4;
+  localparam int WORD_SPY_DATA = 5;
+  localparam int WORD_PLAYBACK_ADDR = 6;
+  localparam int WORD_PLAYBACK_DATA = 7;
+
+  function automatic bit [15:0] channel_address(int g, int word);
+    return 16'h4000 + 16'(16'h400 * (g / 15) + 16'h40 * (g % 15) + 4 * word);
+  endfunction
+
+  function automatic bit [15:0] lane_address(int s, int word);
+    return 16'h4000 + 16'(16'h400 * s + 16'h40 * 15 + 4 * word);
+  endfunction
+
+  `include "eb_tb_knobs.svh"
+  `include "eb_tb_frontend.svh"
+  `include "eb_tb_scoreboard.svh"
+  `include "eb_tb_coverage.svh"
+  `include "eb_tb_agents.svh"
+  `include "eb_tb_env.svh"
+  `include "eb_tb_tests.svh"
+  `include "eb_tb_targets.svh"
+
+endpackage
