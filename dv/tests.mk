@@ -59,3 +59,43 @@ $(call sim_build, readout_small, eb_readout_tb, dv/unit/readout/eb_readout_tb.f,
 $(call sim_test, readout_small, readout_small)
 $(call unit_test, spy, eb_spy_tb, dv/unit/spy/eb_spy_tb.f)
 $(call sim_test_fails, spy_lost_write, spy, +plant_lost_write, PLAYBACK_DATA write while an earlier one is held)
+
+# top-level testbench with the reference model
+PULSE_TABLES := $(BUILD)/pulses/pulse_shape.hex
+
+$(PULSE_TABLES): dv/scripts/pulses.py
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/scripts/pulses.py --out $(@D)
+
+TB_FILES := rtl/eb_sim.f dv/sva/eb_sva.f dv/tb/tb.f dv/model/eb_model.c
+TOP_TESTS := smoke random reset reset_points flat_top sat_edges adjacent parity_fir write_burst \
+  commit_pulse bcr switch_all overflow test_pulse registers pedestal playback orbit_length
+
+$(call sim_build, tb_small, tb, $(TB_FILES), -GNUM_SLICES=4)
+$(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)
+$(foreach test,$(TOP_TESTS),$(call sim_test, $(test)_small, tb_small, +TEST=$(test) +SEED=1 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
+$(foreach test,$(TOP_TESTS),$(call sim_test, $(test)_large, tb_large, +TEST=$(test) +SEED=2 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
+
+# the model's filter and CRC against scipy.signal.lfilter and binascii.crc_hqx
+TESTS += crosscheck
+$(BUILD)/test/crosscheck/result: dv/scripts/crosscheck.py dv/model/eb_model.c FORCE
+	@dv/scripts/run_check.sh --name crosscheck --dir $(@D) --pass-line -- \
+	  $(PYTHON) dv/scripts/crosscheck.py --build-dir $(BUILD)/crosscheck
+
+# Target measurements. The pulse table has 40 steps per ns, so random phases are fine-grained.
+TARGET_PULSES := $(BUILD)/pulses/target
+TARGET_ARGS := +PULSES=$(TARGET_PULSES)
+
+$(TARGET_PULSES)/pulse_info.txt: dv/scripts/pulses.py
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/scripts/pulses.py --out $(@D) --steps-per-ns 40 --length-ns 500 --seed $(SIM_SEED) > /dev/null
+
+TARGET_TESTS := latency throughput efficiency_unsat efficiency_sat cycle_counts
+$(foreach test,$(TARGET_TESTS),$(call sim_test, $(test)_small, tb_small, +TEST=$(test) $(TARGET_ARGS), $(TARGET_PULSES)/pulse_info.txt))
+$(foreach test,$(TARGET_TESTS),$(call sim_test, $(test)_large, tb_large, +TEST=$(test) $(TARGET_ARGS), $(TARGET_PULSES)/pulse_info.txt))
+test.throughput_small.timeout := 900
+test.throughput_large.timeout := 900
+
+.PHONY: target-report
+target-report:
+	@$(PYTHON) dv/scripts/target_report.py $(wildcard $(BUILD)/test/*/log)
