@@ -8,3 +8,4 @@ dv/sva/eb_frame_checker.sv
 dv/sva/eb_readout_checker.sv
 dv/sva/eb_spy_checker.sv
 dv/sva/eb_decide_checker.sv
+dv/sva/eb_invariants_checker.sv

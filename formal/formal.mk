@@ -1,0 +1,46 @@
+# Formal proofs with SymbiYosys, included by the Makefile
+
+SBY ?= sby
+FORMAL_TIMEOUT ?= 600
+
+# One check per task of formal/UNIT.sby, named UNIT.TASK. A bounded task
+# gives its depth here as well as in its .sby file.
+FORMAL_CHECKS := \
+  eb_decide.prove \
+  eb_decide.cover \
+  eb_accept_queue.bounds \
+  eb_accept_queue.order_no_reuse \
+  eb_accept_queue.ecr_wrap \
+  eb_accept_queue.cover \
+  eb_frame.prove \
+  eb_frame.cover
+
+formal.eb_accept_queue.ecr_wrap.depth := 280
+formal.eb_decide.cover.depth := 24
+formal.eb_accept_queue.cover.depth := 24
+formal.eb_frame.cover.depth := 80
+
+# The order proof takes about 5 minutes of CPU, longer on a loaded machine.
+formal.eb_accept_queue.order_no_reuse.timeout := 900
+
+# A check that is a known issue still runs, and gets one line with its reason:
+#   FORMAL_KNOWN_FAIL.UNIT.TASK := reason
+FORMAL_KNOWN_FAIL.eb_accept_queue.ecr_wrap := an accept 256 ECRs after an open overflow run joins it under another number
+
+formal_unit = $(basename $(1))
+formal_task = $(patsubst .%,%,$(suffix $(1)))
+formal_label = formal.$(1)$(if $(formal.$(1).depth), (bounded$(comma) depth $(formal.$(1).depth)))
+
+$(BUILD)/formal/%/result: FORCE
+	@dv/scripts/run_check.sh --name '$(call formal_label,$*)' --dir $(@D) \
+	  --timeout $(or $(formal.$*.timeout),$(FORMAL_TIMEOUT)) \
+	  $(if $(FORMAL_KNOWN_FAIL.$*),--known-issue $(call shell_quote,$(FORMAL_KNOWN_FAIL.$*))) -- \
+	  $(SBY) -f formal/$(call formal_unit,$*).sby -d $(@D)/sby $(call formal_task,$*)
+
+.PHONY: formal formal-run
+formal-run: $(foreach check,$(FORMAL_CHECKS),$(BUILD)/formal/$(check)/result)
+
+formal:
+	@rm -rf $(BUILD)/formal
+	@$(SUB_MAKE) formal-run || true
+	@dv/scripts/summarize.sh formal $(BUILD)/formal $(FORMAL_CHECKS)
