@@ -38,6 +38,7 @@ all: lint test elab
 include dv/sim.mk
 include tools/tools.mk
 include syn/syn.mk
+include dv/mutants/mutants.mk
 include formal/formal.mk
 
 # lint

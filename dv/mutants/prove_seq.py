@@ -1,0 +1,119 @@
+#!/usr/bin/env python3
+"""Prove a mutant equal to the original module from reset on.
+
+Both copies go into one miter with shared inputs, reset is held in the first
+cycle, and the property engine must show that no output ever differs. RAM
+wrappers are replaced by the stand-ins in dv/mutants/cut, which compare the
+RAM accesses and share the read data. Undefined constants become zero in
+both copies alike.
+"""
+
+import argparse
+import json
+import os
+import re
+import subprocess
+import sys
+
+CUT_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cut")
+CUT_WRAPPERS = ("eb_ram_1p.v", "eb_ram_1r1w.v")
+
+
+def side_script(name, folder, files, top):
+    kept = [f for f in files if os.path.basename(f) not in CUT_WRAPPERS and not f.startswith("models/")]
+    lines = [f"read_verilog -I{folder} " + " ".join(os.path.join(folder, f) for f in kept)]
+    lines.append("read_verilog " + " ".join(os.path.join(CUT_DIR, f) for f in CUT_WRAPPERS))
+    lines.append("read_verilog -lib " + os.path.join(CUT_DIR, "eb_ram_cut.v"))
+    lines += [
+        f"hierarchy -top {top}",
+        "proc",
+        "flatten",
+        "memory_map",
+        "opt_clean",
+        "select -set cuts t:eb_ram_cut t:$paramod*eb_ram_cut*",
+        "expose -evert @cuts",
+        "setundef -undriven -zero",
+        "setundef -zero",
+        f"rename {top} {name}",
+        f"design -stash {name}",
+    ]
+    return lines
+
+
+def port_name(name):
+    return name if re.fullmatch(r"[A-Za-z_]\w*", name) else "\\" + name + " "
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--gold", required=True, help="folder of the original rtl/")
+    parser.add_argument("--gate", required=True, help="folder of the mutated rtl/")
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--work", required=True)
+    parser.add_argument("files", nargs="+", help="sources, relative to the rtl/ folders")
+    args = parser.parse_args()
+
+    work = os.path.abspath(args.work)
+    os.makedirs(work, exist_ok=True)
+    gold = os.path.abspath(args.gold)
+    gate = os.path.abspath(args.gate)
+
+    script = side_script("gold", gold, args.files, args.top) + side_script("gate", gate, args.files, args.top)
+    script += [
+        "design -copy-from gold -as gold gold",
+        "design -copy-from gate -as gate gate",
+        "miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter",
+        "hierarchy -top miter",
+        "opt_clean",
+        "write_rtlil miter.il",
+        "write_json miter.json",
+    ]
+    with open(os.path.join(work, "miter.ys"), "w") as handle:
+        handle.write("\n".join(script) + "\n")
+    if subprocess.run(["yosys", "-q", "-l", "miter.log", "miter.ys"], cwd=work).returncode != 0:
+        print(f"prove_seq.py: the miter does not build, see {work}/miter.log")
+        return 1
+
+    ports = json.load(open(os.path.join(work, "miter.json")))["modules"]["miter"]["ports"]
+    inputs = {name: len(port["bits"]) for name, port in ports.items() if port["direction"] == "input"}
+    if "in_clk" not in inputs or "in_rst_n" not in inputs:
+        print(f"prove_seq.py: {args.top} has no clk and rst_n inputs to start from")
+        return 1
+
+    # reset in the first cycle, outputs compared from the second on
+    names = [port_name(name) for name in inputs]
+    wrapper = ["module wrapper (", "    " + ",\n    ".join(names), ");"]
+    for name, width in inputs.items():
+        wrapper.append(f"  input {'[%d:0] ' % (width - 1) if width > 1 else ''}{port_name(name)};")
+    wrapper += [
+        "  wire trigger;",
+        "  reg started = 1'b0;",
+        "  always @(posedge in_clk) started <= 1'b1;",
+        "  always @* if (!started) assume (!in_rst_n);",
+        "  always @* if (started) assert (!trigger);",
+        "  miter u_miter (",
+        "    " + ",\n    ".join(f".{n}({n})" for n in names) + ",",
+        "    .trigger(trigger)",
+        "  );",
+        "endmodule",
+    ]
+    with open(os.path.join(work, "wrapper.sv"), "w") as handle:
+        handle.write("\n".join(wrapper) + "\n")
+
+    with open(os.path.join(work, "equal.sby"), "w") as handle:
+        handle.write(
+            "[options]\nmode prove\nmulticlock off\n\n"
+            "[engines]\nabc pdr\n\n"
+            "[script]\nread_rtlil miter.il\nread_verilog -formal wrapper.sv\nprep -top wrapper\n\n"
+            f"[files]\n{work}/miter.il\n{work}/wrapper.sv\n"
+        )
+    result = subprocess.run(["sby", "-f", "equal.sby"], cwd=work, capture_output=True, text=True)
+    with open(os.path.join(work, "sby.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    status = "PASS" if "DONE (PASS" in result.stdout else "FAIL" if "DONE (FAIL" in result.stdout else "ERROR"
+    print(f"prove_seq.py: {status}, see {work}/sby.log")
+    return 0 if status == "PASS" else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,306 @@
+#!/usr/bin/env bash
+# Mutation runs on copies of rtl/, one row of dv/mutants/mutants.tsv each
+set -u
+
+cd "$(dirname "$0")/../.."
+root=$(pwd)
+
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
+waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
+out=${MUTANT_DIR:-build/mutants}
+timeout_seconds=${MUTANT_TIMEOUT:-180}
+build_jobs=${MUTANT_SIM_BUILD_JOBS:-1}
+eqy_timeout=${MUTANT_EQY_TIMEOUT:-300}
+eqy_jobs=${MUTANT_EQY_JOBS:-4}
+proof_timeout=${MUTANT_PROOF_TIMEOUT:-900}
+max_waivers=2
+
+row_of() {
+  awk -F'\t' -v id="$1" '$1 == id' "$table"
+}
+
+field() {
+  local row=$1
+  local index=$2
+  printf '%s\n' "$row" | awk -F'\t' -v i="$index" '{ print $i }'
+}
+
+# A copy holds its own rtl/ and links to everything else, so that the test
+# definitions and file lists are used unchanged, against the copy.
+prepare_tree() {
+  local dir=$1
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+  local entry
+  for entry in * .[!.]*; do
+    case "$entry" in
+      rtl | build | .git | '.[!.]*') continue ;;
+    esac
+    ln -s "$root/$entry" "$dir/$entry"
+  done
+}
+
+run_test() {
+  local dir=$1
+  local test=$2
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+    make -C "$dir" --no-print-directory BUILD=build SIM_TIMEOUT="$timeout_seconds" \
+    SIM_BUILD_JOBS="$build_jobs" "build/test/$test/result" > "$dir/make.log" 2>&1
+}
+
+# first line of a failed run that says why
+failure_line() {
+  local log=$1
+  grep -m 1 -E '%Error|%Fatal|FAIL|[Aa]ssert|timeout|timed out' "$log" 2>/dev/null | cut -c 1-160
+}
+
+# outcome of a finished test run, one word and a detail
+judge() {
+  local dir=$1
+  local test=$2
+  local result="$dir/build/test/$test/result"
+  local log="$dir/build/test/$test/log"
+  local line
+  if [ ! -s "$result" ]; then
+    echo "error no result from $test, see $dir/make.log"
+    return
+  fi
+  line=$(head -n 1 "$result")
+  case "$line" in
+    PASS*) echo "passed $test" ;;
+    *"not built"*) echo "not-built $test, see $dir/build/sim/$test/build.log" ;;
+    *"timed out"*) echo "timed-out $test ran past $timeout_seconds s" ;;
+    *) echo "failed $test: $(failure_line "$log")" ;;
+  esac
+}
+
+# Prove the mutated module equal to the original one, with registers matched
+# by name, so that a survivor can be closed as an equivalent mutant. Arrays
+# are mapped to registers first because a constant written into a memory
+# port (a reset loop) is otherwise left out of the comparison. The macro
+# models stay black boxes, so their inputs are compared instead.
+prove_equivalent() {
+  local dir=$1
+  local file=$2
+  local test=$3
+  local module
+  module=$(basename "$file" .v)
+  local list
+  list=$(awk -v f="$file" '
+    /^rtl\/.*\.v$/ { print }
+    END { print f }' "$(test_file_list "$test")" | sort -u)
+  local eqy_dir="$dir/eqy"
+  mkdir -p "$eqy_dir"
+  dir=$(cd "$dir" && pwd)
+  local sources
+  sources=$(printf '%s\n' $list | grep -v '^rtl/models/')
+  local models
+  models=$(printf '%s\n' $list | grep '^rtl/models/')
+  {
+    local side
+    for side in gold gate; do
+      local folder="$dir/$side"
+      [ $side = gate ] && folder="$dir/rtl"
+      echo "[$side]"
+      echo "read_verilog -I$folder $(printf "$folder/%s " ${sources//rtl\//})"
+      [ -n "$models" ] && echo "read_verilog -lib $(printf "$folder/%s " ${models//rtl\//})"
+      echo "prep -top $module"
+      echo "memory_map"
+      echo
+    done
+    echo "[strategy sat]"
+    echo "use sat"
+    echo "depth 5"
+  } > "$eqy_dir/equiv.eqy"
+  (cd "$eqy_dir" && timeout "$eqy_timeout" eqy -f -j "$eqy_jobs" -d work equiv.eqy > eqy.log 2>&1)
+  local status=$?
+  if [ $status -eq 0 ] && grep -q "Successfully proved designs equivalent" "$eqy_dir/eqy.log"; then
+    return 0
+  fi
+  return 1
+}
+
+# eqy compares next-state logic, so it cannot clear a changed reset value that
+# no output ever shows. The miter proof runs both copies from a common reset
+# instead, first on the mutated module and then on the unit under test, which
+# is the last RTL file of the test's list.
+prove_from_reset() {
+  local dir=$1
+  local file=$2
+  local test=$3
+  local list
+  list=$(awk -v f="$file" '
+    /^rtl\/.*\.v$/ { print }
+    END { print f }' "$(test_file_list "$test")" | sort -u)
+  local unit
+  unit=$(grep '^rtl/.*\.v$' "$(test_file_list "$test")" | tail -n 1)
+  local top
+  mkdir -p "$dir/miter"
+  for top in $(printf '%s\n' "$(basename "$file" .v)" "$(basename "${unit:-$file}" .v)" | uniq); do
+    if timeout "$proof_timeout" python3 dv/mutants/prove_seq.py --gold "$dir/gold" --gate "$dir/rtl" \
+      --top "$top" --work "$dir/miter/$top" ${list//rtl\//} > "$dir/miter/$top.log" 2>&1; then
+      return 0
+    fi
+  done
+  return 1
+}
+
+# the .f list that the test's build reads
+test_file_list() {
+  local test=$1
+  make --no-print-directory -s --eval="print-files: ; @echo \$(build.\$(test.$test.build).files)" \
+    print-files 2>/dev/null | tr ' ' '\n' | grep '\.f$' | head -n 1
+}
+
+plant() {
+  local dir=$1
+  local file=$2
+  local line=$3
+  local old=$4
+  local new=$5
+  local target="$dir/$file"
+  if [ ! -f "$target" ]; then
+    echo "not-applicable $file is gone"
+    return 1
+  fi
+  local at
+  at=$(sed -n "${line}p" "$target")
+  if [ "$at" != "$old" ]; then
+    # An edit above the line moves it, so a unique exact match elsewhere still counts.
+    local matches
+    matches=$(grep -n -F -x -- "$old" "$target" | cut -d: -f1)
+    if [ "$(printf '%s\n' "$matches" | grep -c .)" -ne 1 ]; then
+      echo "not-applicable line $line of $file is gone"
+      return 1
+    fi
+    line=$matches
+  fi
+  NEW_TEXT=$new awk -v n="$line" 'NR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
+    "$target" > "$target.mutant" && mv "$target.mutant" "$target"
+  echo "$line"
+}
+
+run_mutant() {
+  local id=$1
+  local dir="$out/$id"
+  local row
+  row=$(row_of "$id")
+  mkdir -p "$dir"
+  if [ -z "$row" ]; then
+    echo "error no row $id in $table" > "$dir/outcome"
+    return
+  fi
+  local file line old new test
+  file=$(field "$row" 2)
+  line=$(field "$row" 3)
+  old=$(field "$row" 4)
+  new=$(field "$row" 5)
+  test=$(field "$row" 7)
+
+  prepare_tree "$dir"
+  cp -r "$dir/rtl" "$dir/gold"
+  local planted
+  if ! planted=$(plant "$dir" "$file" "$line" "$old" "$new"); then
+    echo "$planted" > "$dir/outcome"
+    return
+  fi
+  local moved=""
+  if [ "$planted" != "$line" ]; then
+    moved=" (line moved to $planted)"
+  fi
+
+  run_test "$dir" "$test"
+  local result
+  result=$(judge "$dir" "$test")
+  local detail=${result#* }
+  local outcome
+  case "${result%% *}" in
+    failed) outcome="killed by $detail" ;;
+    not-built) outcome="not-applicable the mutant does not build: $detail" ;;
+    timed-out) outcome="timed-out $detail, which is no kill" ;;
+    passed)
+      if [ -n "$(waiver_of "$id")" ]; then
+        outcome="survived $test"
+      elif prove_equivalent "$dir" "$file" "$test"; then
+        outcome="equivalent, $test passes and eqy proves the mutant equal to the original"
+      elif prove_from_reset "$dir" "$file" "$test"; then
+        outcome="equivalent, $test passes and a miter proof from reset shows no output differs"
+      else
+        outcome="survived $test, and neither eqy nor the miter proof shows it equivalent, see $dir/eqy and $dir/miter"
+      fi
+      ;;
+    *) outcome=$result ;;
+  esac
+  echo "$outcome$moved" > "$dir/outcome"
+}
+
+run_baseline() {
+  local test=$1
+  local dir="$out/baseline/$test"
+  mkdir -p "$dir"
+  prepare_tree "$dir"
+  run_test "$dir" "$test"
+  judge "$dir" "$test" > "$dir/outcome"
+}
+
+waiver_of() {
+  [ -f "$waivers" ] || return 0
+  awk -F'\t' -v id="$1" '$1 == id { print $2 }' "$waivers"
+}
+
+summary() {
+  local passed=0
+  local failed=0
+  local waived=0
+  local id test outcome word verdict reason base
+  if [ -f "$waivers" ]; then
+    waived=$(awk -F'\t' '$1 ~ /^m[0-9]/' "$waivers" | wc -l)
+  fi
+  for id in $(awk -F'\t' '/^m[0-9]/ { print $1 }' "$table"); do
+    test=$(field "$(row_of "$id")" 7)
+    outcome=$(head -n 1 "$out/$id/outcome" 2>/dev/null)
+    [ -n "$outcome" ] || outcome="error no outcome, the run did not finish"
+    word=${outcome%% *}
+    word=${word%,}
+    base=$(head -n 1 "$out/baseline/$test/outcome" 2>/dev/null)
+    verdict=FAIL
+    case "$word" in
+      killed | equivalent) verdict=PASS ;;
+      survived)
+        reason=$(waiver_of "$id")
+        if [ -n "$reason" ] && [ "$waived" -le $max_waivers ]; then
+          verdict=PASS
+          outcome="$outcome (waived: $reason)"
+        fi
+        ;;
+    esac
+    # A kill means nothing when the test fails on the unchanged copy as well.
+    if [ "${base%% *}" != passed ]; then
+      verdict=FAIL
+      outcome="$outcome (the test does not pass unchanged: ${base:-no baseline run})"
+    fi
+    if [ $verdict = PASS ]; then
+      passed=$((passed + 1))
+    else
+      failed=$((failed + 1))
+    fi
+    printf '%s %s: %s\n' "$verdict" "$id" "$outcome"
+  done
+  if [ "$waived" -gt $max_waivers ]; then
+    echo "mutants: $waived waivers in $waivers, and at most $max_waivers are allowed"
+    failed=$((failed + 1))
+  fi
+  echo "mutants: $passed passed, $failed failed"
+  [ "$failed" -eq 0 ]
+}
+
+case "${1:-}" in
+  mutant) run_mutant "$2" ;;
+  baseline) run_baseline "$2" ;;
+  summary) summary ;;
+  *)
+    echo "usage: run.sh mutant ID | baseline TEST | summary" >&2
+    exit 2
+    ;;
+esac
