@@ -388,6 +388,28 @@ module eb_timing_tb;
     end
   end
 
+  // accepts seen while a directed case captures them, for checks written
+  // out from the spec rather than taken from the model
+  typedef struct {
+    int ev;
+    int ecr;
+    bit tp;
+  } seen_t;
+
+  seen_t seen_q[$];
+  bit    capture = 1'b0;
+
+  always @(negedge clk) begin
+    #0.5;
+    if (capture && rst_n && acc_valid) begin
+      seen_t s;
+      s.ev  = acc_event;
+      s.ecr = acc_ecr;
+      s.tp  = acc_test_pulse;
+      seen_q.push_back(s);
+    end
+  end
+
   // ---------------------------------------------------------------------
   // stimulus helpers, all acting at the falling edge of the cycle they name
   // ---------------------------------------------------------------------
@@ -477,6 +499,7 @@ module eb_timing_tb;
   int idx;
   int count;
   int accept_cycle;
+  int ecr_before;
 
   initial begin
     model_reset();
@@ -636,6 +659,54 @@ module eb_timing_tb;
     strobe(0, 0, 0, 1, 0);
     repeat (10) wait_state(0, 1);
     check(expected_q.size() == 0 && test_pulse_accepts == 7, "long-delay test-pulse accepts");
+    tp_orbits.delete();
+
+    // ECR in the cycle of an internal accept, once alone and once with an
+    // L1A: the ECR acts first, the external accept is numbered before the
+    // internal one, both carry the new ECR count
+    tp_crossing = 12'd10;
+    tp_delay = 8'd4;
+    tp_count = 16'd2;
+    tp_spacing = 16'd1;
+    wait_state(20, 0);
+    commit_and_wait();
+    tp_x = 10;
+    tp_delay_model = 4;
+    tp_orbits = '{m_orbit_count + 1, m_orbit_count + 2};
+    wait_state(11, 0);
+    strobe(0, 0, 0, 1, 0);
+    for (int k = 0; k < 2; k++) begin
+      wait_state(10, 0);
+      check(tp_fire, "test pulse before the ECR case");
+      // the internal accept is due at phase 0 of crossing 14
+      wait_state(14, 0);
+      ecr_before = ecr_count;
+      seen_q.delete();
+      capture = 1'b1;
+      strobe(0, 1, k[0], 0, 0);
+      cycles(10);
+      capture = 1'b0;
+      check(seen_q.size() == k + 1, $sformatf("ECR case %0d: %0d accepts", k, seen_q.size()));
+      foreach (seen_q[i]) begin
+        // with an L1A the external accept comes first as event 0
+        check(
+            seen_q[i].ev == i && seen_q[i].ecr == (ecr_before + 1) % 256 &&
+              seen_q[i].tp == (i == k),
+            $sformatf(
+            "ECR case %0d accept %0d: %0d/%0d tp %0d exp %0d/%0d tp %0d",
+            k,
+            i,
+            seen_q[i].ecr,
+            seen_q[i].ev,
+            seen_q[i].tp,
+            (ecr_before + 1) % 256,
+            i,
+            i == k
+            ));
+      end
+    end
+    cycles(5);
+    check(expected_q.size() == 0, "ECR with internal accept delivered");
     tp_orbits.delete();
 
     // bunch pattern: full and partial writes, read-back, swap at the commit
