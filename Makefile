@@ -39,6 +39,7 @@ include dv/sim.mk
 include tools/tools.mk
 include syn/syn.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
 include formal/formal.mk
 
 # lint

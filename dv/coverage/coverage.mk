@@ -1,0 +1,75 @@
+# Line, branch and covergroup coverage, included by the Makefile
+
+COV_DIR := $(BUILD)/cov
+COV_MIN ?= 90
+COV_TIMEOUT ?= $(SIM_TIMEOUT)
+
+# The instrumented builds are compiled at -O1, which builds a little faster
+# than the default -Os and runs as fast. At -O0 the readout and register
+# runs are slower by more than the compile time it saves.
+COV_OPT ?= -O1
+COV_FLAGS := --coverage-line --coverage-user -MAKEFLAGS OPT_FAST=$(COV_OPT) \
+  -MAKEFLAGS OPT_SLOW=$(COV_OPT) -MAKEFLAGS OPT_GLOBAL=$(COV_OPT)
+
+# The large builds take two to three times the compile of the small ones,
+# and they hold no statement the small builds lack (the only generate
+# branches on size choose a RAM mapping, and the RAM unit tests take both),
+# so coverage takes the small builds alone. Every test that must fail (a
+# planted fault) or is a known issue stays out as well, because its run stops
+# early, and so does every check that is not a simulation.
+COV_SKIP_BUILDS ?= $(filter %_large,$(SIM_BUILDS))
+COV_TESTS = $(foreach test,$(TESTS),$(if $(test.$(test).build),$(if \
+  $(test.$(test).expect)$(KNOWN_FAIL.$(test))$(filter $(test.$(test).build),$(COV_SKIP_BUILDS)),,$(test))))
+COV_LEFT_OUT = $(filter-out $(COV_TESTS),$(TESTS))
+COV_RESULTS = $(foreach test,$(COV_TESTS),$(COV_DIR)/test/$(test)/result)
+COV_DATABASES = $(foreach test,$(COV_TESTS),$(COV_DIR)/test/$(test)/coverage.dat)
+COV_RTL := $(wildcard rtl/*.v)
+
+# The chip-level testbenches take the longest builds, so theirs start first.
+COV_CHIP_TOPS ?= tb eb_top_smoke_tb
+cov_unique = $(if $(1),$(firstword $(1)) $(call cov_unique,$(filter-out $(firstword $(1)),$(1))))
+COV_BUILDS = $(call cov_unique,$(foreach test,$(COV_TESTS),$(test.$(test).build)))
+COV_FIRST_BUILDS = $(foreach build,$(COV_BUILDS),$(if $(filter $(build.$(build).top),$(COV_CHIP_TOPS)),$(build)))
+
+.PHONY: coverage coverage-run
+
+$(COV_DIR)/sim/%/build.ok: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@if [ -z "$(build.$*.top)" ]; then \
+	  echo "no simulation build is named $*" > $(@D)/build.log; \
+	elif $(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) $(build.$*.flags) --Mdir $(@D) -o sim \
+	    --top-module $(build.$*.top) $(call file_args,$(build.$*.files)) > $(@D)/build.log 2>&1; then \
+	  touch $@; \
+	else \
+	  echo "coverage build $* failed, see $(@D)/build.log"; \
+	  grep -E '^%(Error|Warning)' $(@D)/build.log | head -n 10; \
+	fi
+
+$(COV_DIR)/test/%/result: $(COV_DIR)/sim/$$(test.$$*.build)/build.ok $$(test.$$*.deps) FORCE
+	@rm -f $(@D)/coverage.dat
+	@dv/scripts/run_check.sh --name $* --dir $(@D) --pass-line \
+	  --timeout $(or $(test.$*.timeout),$(COV_TIMEOUT)) \
+	  --needs $(COV_DIR)/sim/$(test.$*.build)/build.ok \
+	  -- $(COV_DIR)/sim/$(test.$*.build)/sim $(SIM_PLUSARGS) $(test.$*.args) \
+	  +verilator+coverage+file+$(@D)/coverage.dat
+
+# Tests given a longer time limit start ahead of the others of their build.
+COV_LONG_RESULTS = $(foreach test,$(COV_TESTS),$(if $(test.$(test).timeout),$(COV_DIR)/test/$(test)/result))
+
+coverage-run: $(foreach build,$(COV_FIRST_BUILDS),$(COV_DIR)/sim/$(build)/build.ok) $(COV_LONG_RESULTS) $(COV_RESULTS)
+
+# A failed test or a missing database fails the target after the report.
+coverage:
+	@rm -rf $(COV_DIR)/test $(COV_DIR)/report
+	@start=$$(date +%s); \
+	$(SUB_MAKE) coverage-run || true; \
+	built=$$(date +%s); \
+	status=0; \
+	dv/scripts/summarize.sh coverage $(COV_DIR)/test $(COV_TESTS) || status=1; \
+	$(if $(COV_LEFT_OUT),echo "coverage: not counted: $(COV_LEFT_OUT)";) \
+	$(PYTHON) dv/coverage/report.py --out $(COV_DIR)/report --minimum $(COV_MIN) \
+	  --exclusions dv/coverage/exclusions.tsv --cover-points dv/coverage/cover_points.tsv \
+	  --rtl $(COV_RTL) --databases $(COV_DATABASES) || status=1; \
+	echo "coverage: builds and runs $$((built - start)) s, merge and report $$(( $$(date +%s) - built )) s"; \
+	exit $$status
