@@ -4,8 +4,7 @@ Design review
 The plan was reviewed before any design work, against the requirements, by
 reviewers who had no part in it. A second review of the plan added cases 15 to
 18. Each row gives the failing case, its severity, the fix that is now in the
-specification, and the test or run that covers it. A test named here that is not
-yet in the suite is listed in the known issues of the README.
+specification, and the test or run that covers it. Every test named here is in the suite.
 
 .. list-table::
    :header-rows: 1
@@ -23,7 +22,7 @@ yet in the suite is listed in the known issues of the README.
      - high
      - Gather banks by crossing parity and a per-lane frame register loaded at
        the header cycle (15n+105).
-     - ``frame``, ``smoke``
+     - ``frame_large``, ``smoke``
    * - R2
      - A zero-suppression threshold committed while accepted events wait in the
        derandomizer would filter them with the new threshold.
@@ -38,7 +37,7 @@ yet in the suite is listed in the known issues of the README.
      - medium
      - Pattern writes held off during the copy, a commit waits for the next
        boundary, the word is fetched again at every wrap and realignment.
-     - ``timing``, ``pattern``
+     - ``timing``
    * - R4
      - With a skew of 14 a read of the align RAM at +17 meets the write of the
        next channel in the same word, and the macro returns undefined data.
@@ -46,21 +45,21 @@ yet in the suite is listed in the known issues of the README.
      - Read at +20, paid back by calibrating during the wait for ``y[n+1]``.
        Macro models return X on a collision and the wrapper asserts it never
        happens.
-     - ``align``, ``skew_sweep``
+     - ``align``
    * - R5
      - A commit at boundary B makes ``y[B-1]`` use new coefficients on old
        samples, so a model that switches whole crossings disagrees bit for bit.
      - medium
      - Each unit switches at the first input word of crossing B, histories keep
        their settings, and the specification lists the mixed crossings.
-     - ``fir``, ``commit_midpulse``
+     - ``fir``, ``commit_pulse``
    * - R6
      - A copy stalls half way on a full derandomizer during a long TREADY stall,
        and its remaining slices copy rows 128 crossings newer.
      - high
      - A copy starts only with room for the whole event and a descriptor slot
        reserved, so nothing stalls it.
-     - ``readout``, ``readout_stall``
+     - ``readout``, ``overflow``
    * - R7
      - With the queue full an ECR arrives, then an accept. An overflow count on
        the newest entry numbers it in the old ECR epoch, and a test-pulse
@@ -68,28 +67,28 @@ yet in the suite is listed in the known issues of the README.
      - high
      - Overflow runs with first event number, ECR count, count and test-pulse
        flag, closed at every ECR and flag change.
-     - ``readout``, ``overflow_ecr``
+     - ``readout``, ``overflow``, ``make formal``
    * - R8
      - A parity error at crossing m makes ``peak[m-1]`` fire with part of the
        energy on an unmasked crossing.
      - medium
      - The mask travels with the sample and a crossing is masked when its window
        holds a masked sample (widened by case 16).
-     - ``parity_window``
+     - ``parity_fir``
    * - R9
      - A BCR in the wrong phase moves the phase and cuts a crossing short inside
        the pipeline.
      - low
      - Only the first BCR after reset sets the phase. Later ones set a sticky
        flag, and a wrong crossing realigns at the boundary.
-     - ``timing``, ``bcr_errors``
+     - ``timing``, ``bcr``
    * - R10
      - Busy low during reset invites accepts that are ignored, and an accept
        just after reset reads rows never written.
      - low
      - Busy high in reset and until 128 crossings are written, and such a
        window gives a data-lost event.
-     - ``reset_traffic``, ``readout``
+     - ``reset``, ``readout``
    * - R11
      - At 50 times saturation and 50 ns peaking time the first saturated sample
        comes two crossings early, beyond the reach of a first-or-next rule.
@@ -120,7 +119,7 @@ yet in the suite is listed in the known issues of the README.
      - medium
      - Shadow and active copies per slice beside their units, in flip-flops,
        reached over a configuration bus.
-     - ``commit_all``
+     - ``switch_all``
    * - 15
      - With the run FIFO full, an accept enters the queue behind the newest run
        and the next overflow extends that run, so one event is duplicated and
@@ -128,21 +127,21 @@ yet in the suite is listed in the known issues of the README.
      - high
      - An accept enters the queue only while a run entry is free to follow it,
        otherwise it is counted in the newest run.
-     - ``readout``, ``overflow_ecr``
+     - ``readout``, ``overflow``, ``make formal``
    * - 16
      - A masked sample just outside the filter window changes ``y[n+1]`` or
        ``d[s-2]`` and ships an unflagged identification one crossing early.
      - medium
      - A crossing is masked for identification when any of ``d[n-3]`` to
        ``d[n+3]`` is masked.
-     - ``satdecide``, ``parity_window``
+     - ``satdecide``, ``parity_fir``
    * - 17
      - A shadow update needing several writes commits half done at a boundary
        and runs for a whole orbit.
      - medium
      - Shadow writes only fill shadows, and an explicit commit request makes
        everything written before it take effect at the next boundary.
-     - ``regs``, ``commit_all``
+     - ``regs``, ``switch_all``
    * - 18
      - The right crossing taken from the configured filter hides any systematic
        shift that the coefficients cause.

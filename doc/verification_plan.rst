@@ -99,11 +99,11 @@ Test cases
    * - ``ram_1r1w``, ``ram_1p``
      - RAM wrappers against their own models, masked writes, both mappings
      - FN-AL-01, FN-RO-01
-   * - ``ram_collision``
+   * - ``ram_1r1w_collision``
      - a same-word read and write in one cycle makes the bound assertion fire
        (expected to fail)
      - FN-AL-01
-   * - ``crc16``
+   * - ``crc16_step``
      - CRC step against ``binascii.crc_hqx`` vectors
      - FN-FM-01
    * - ``fir``
@@ -125,7 +125,7 @@ Test cases
      - lock, skew sweep 0 to 14 with the collision assertion, coarse delay,
        parity masking and clear
      - FN-AL-01 to FN-AL-03
-   * - ``frame``
+   * - ``frame_large``, ``frame_small``
      - sums and frames against an independent model on both builds, distinct
        energy per channel and crossing
      - FN-SU-01, FN-FM-01, FN-FM-02, IV-03
@@ -133,12 +133,16 @@ Test cases
      - every register's reset value, access and SLVERR, byte strobes, hold-off,
        reset in mid-access
      - FN-RG-01, FN-RG-02, FN-RS-01
-   * - ``readout``
+   * - ``readout``, ``readout_q4``, ``readout_small``
      - every event beat against an independent model, overflow runs with ECR
        and test pulses, long stalls, windows 1 to 7, zero suppression
      - FN-RO-01 to FN-RO-05, IV-02
+   * - ``spy``, ``spy_lost_write``
+     - spy recording, triggers and read-out, playback with colliding writes;
+       the second run plants a lost write and must fail
+     - FN-AL-03
 
-.. list-table:: Top-level tests (both builds unless stated)
+.. list-table:: Top-level tests, each on both builds (``NAME_small``, ``NAME_large``)
    :header-rows: 1
 
    * - Test
@@ -149,61 +153,69 @@ Test cases
        checked
      - FN-FM-01, FN-RO-01
    * - ``random``
-     - random pulses, settings, skews, parity errors, accepts and TREADY
-     - all FN
-   * - ``reset_first_cycles``
-     - reset asserted in each of the first 20 cycles of an AXI write, an AXI
-       read and an event on the stream; afterwards a write, a read and an event
-       complete normally
-     - FN-RS-01
-   * - ``reset_traffic``
-     - reset in mid-traffic, then an accept and an AXI access in the first
-       cycle after reset
+     - constrained-random pulses, settings, skews, parity errors, lane loss,
+       ECRs, flag clears, accepts and TREADY, and a reset with an AXI access and
+       an accept in the first cycle after it
+     - all FN, FN-RS-01
+   * - ``reset``
+     - resets at random points in traffic
      - FN-RS-01, FN-RO-04
+   * - ``reset_points``
+     - reset asserted in each of the first 5 cycles of an AXI write, an AXI read
+       and an event on the stream; afterwards a write, a read and an event
+       complete normally (the register unit test does the same for the first 10
+       cycles of a write and a read)
+     - FN-RS-01
    * - ``flat_top``
      - a flat-topped pulse with two equal filter outputs peaks on the first
      - FN-ID-01
-   * - ``sat_after_reset``
+   * - ``sat_edges``
      - saturation in the first crossing after reset and at the orbit wrap
      - FN-ID-02
    * - ``adjacent``
-     - pulses in adjacent crossings with veto 0 and default veto
+     - pulses in adjacent crossings
      - FN-ID-03, IV-01
-   * - ``parity_window``
-     - a parity error at each of the seven positions of the identification
-       window, then the unmask after a clear
+   * - ``parity_fir``
+     - a parity error at each of the five positions of a filter window, then the
+       unmask after a clear (positions n-3 and n+3 of the identification mask
+       are covered by ``satdecide``)
      - FN-AL-02, FN-ID-03
-   * - ``write_during_accepts``
+   * - ``write_burst``
      - a register write landing mid-orbit during an accept burst
      - FN-RG-02, FN-RO-02
-   * - ``commit_midpulse``
+   * - ``commit_pulse``
      - coefficient and pedestal commits in mid-pulse, mixed crossings
        bit-exact
      - FN-RG-02
-   * - ``commit_all``
+   * - ``switch_all``
      - every channel of every slice switches at one boundary
      - FN-RG-02
-   * - ``bcr_errors``
+   * - ``bcr``
      - BCR in the wrong phase and at the wrong crossing
      - FN-TM-01
-   * - ``skew_sweep``
-     - every skew 0 to 14 on every lane with the collision assertion on
-     - FN-AL-01
-   * - ``pattern``
-     - bunch-pattern write right after a commit, the 3,564-crossing wrap, a
-       realignment
-     - FN-TM-02
-   * - ``readout_stall``
-     - TREADY low for over 128 crossings while accepts continue
+   * - ``overflow``
+     - TREADY held low while accepts continue: runs, full run FIFO, lost and
+       data-lost events, counters, interrupt, clears
      - FN-RO-03, FN-RO-04, IV-02
-   * - ``overflow_ecr``
-     - queue and run FIFO full with ECRs and test-pulse accepts, every event
-       number right
-     - FN-RO-03, FN-TM-04, IV-02
+   * - ``test_pulse``
+     - test-pulse sequences and their internal accepts
+     - FN-TM-03
+   * - ``registers``
+     - register map, reset values, access types, clamping
+     - FN-RG-01
+   * - ``pedestal``
+     - pedestal tracker through the block
+     - FN-PD-01
+   * - ``playback``
+     - playback memory loaded over AXI4-Lite and committed
+     - FN-AL-03
+   * - ``orbit_length``
+     - orbit-length commit and relock
+     - FN-TM-01, FN-RG-02
    * - ``latency``
      - measured cycles from the input word of each peak sample to its ET word
-       and to the frame header, every channel, after reset and after
-       reconfiguration
+       and to the frame header, every channel, after reset, after a commit and
+       after a reset in mid-run
      - PF-01, FN-FM-02
    * - ``throughput``
      - the throughput target run (see below)
@@ -212,9 +224,24 @@ Test cases
      - the efficiency target runs (see below)
      - PF-03, PF-04
    * - ``cycle_counts``
-     - measured cycles of an AXI write and read, of an empty event and of a full
-       event at 100 % TREADY
+     - measured cycles of AXI4-Lite accesses, of the hold-off, and of empty and
+       full events at 100 % TREADY
      - FN-RG-01, FN-RO-01
+   * - ``top_smoke`` (own testbench)
+     - reset values at every port, a few accesses, lock and one pulse and event
+     - FN-RS-01, FN-FM-01
+   * - ``crosscheck`` (script)
+     - the model's filter against ``scipy.signal.lfilter`` and its CRC against
+       ``binascii.crc_hqx``
+     - FN-FI-01, FN-FM-01
+
+The skew sweep with the collision assertion (R4) and the bunch-pattern cases
+(R3) run in the ``align`` and ``timing`` unit tests, and the top-level tests
+draw random skews. The spy memory is tested in the ``spy`` unit test only.
+
+Formal proofs (``make formal``) cover IV-01 on ``eb_decide``, IV-02 on
+``eb_accept_queue`` with a four-deep queue, and IV-03 on ``eb_frame`` with four
+slices. The same properties are bound as concurrent SVA in every simulation.
 
 Target definitions
 ------------------

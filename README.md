@@ -1,0 +1,98 @@
+# Eyebright-PPR
+
+Eyebright-PPR is a calorimeter trigger-tower preprocessor block in Verilog-2005.
+Every bunch crossing (15 cycles of the 600 MHz core clock) it filters,
+identifies, calibrates and frames the samples of 240 channels (60 in the small
+build) at a fixed latency, and a triggered raw-sample readout ships a window of
+samples and results for every Level-1 accept.
+
+```
+ s_lane_data (16 lanes x 16 bit)
+      |
+ +----v------------------------------------------------------+
+ | eb_slice x NUM_SLICES (15 channels each, lockstep)        |
+ |  eb_align -> eb_playback -> eb_ped -> eb_fir -+-> eb_peak  |
+ |                                |             |             |
+ |                                +-> eb_sat    +-> eb_cal    |
+ |                                     |           ^           |
+ |                  eb_peak, eb_sat -> eb_decide --+           |
+ |  eb_spy (sample or result words)                           |
+ +---+-----------------------------+-------------------------+
+     | sample words (offset 24)    | result words, tower ET (offset 79)
+     |                             +------> eb_sum -> eb_frame -> m_tower_data
+     v                             |                          -> m_jet_data
+ eb_readout <----------------------+                          -> m_lane_sof
+  pipeline memory, accept queue, copy engine,
+  derandomizer, zero suppression -> m_axis_* (64 bit), busy
+
+ eb_timing: counters, BCR/ECR, commit, bunch pattern, test pulses, accepts
+ eb_tag_chain: timing tag delayed to every stage
+ eb_regs: AXI4-Lite (s_axil_*), configuration bus, status, rate meters, irq
+```
+
+## Features
+
+- Two builds from one parameter: `NUM_SLICES=16` (240 channels, 12 tower lanes,
+  4 jet-element lanes) and `NUM_SLICES=4` (60 channels, 3 and 1 lanes).
+- Lane lock to the frame marker, skew of 0 to 14 cycles, even parity with
+  per-channel masking and sticky flags, coarse delay of 0 to 15 crossings.
+- Pedestal subtraction with a tracker on empty crossings, five-tap filter with a
+  split multiply, peak finder, saturation identification with veto, a
+  programmable decision table and final veto, calibration to 10-bit ET.
+- 2x2 jet elements and a 24-bit crossing total, 15-word frames with CRC-16,
+  header of crossing n exactly 105 cycles after its channel-0 input word.
+- Readout of 1 to 7 samples plus the result word per channel, 16-deep accept
+  queue with in-order overflow runs, data-lost detection, zero suppression,
+  AXI4-Stream with busy.
+- AXI4-Lite register file with shadow registers committed at the orbit
+  boundary, bunch-pattern RAM, test-pulse sequencer, spy and playback memories,
+  per-channel rate meters. The C header is `sw/eb_regs.h`.
+
+The ports, registers and formats are specified in `doc/interface.rst`, the
+unit split in `doc/design.rst`, the tests in `doc/verification_plan.rst` and
+the design review in `doc/design_review.rst`.
+
+## Building and testing
+
+The test command, which CI runs through `.ci/run`, is
+
+    make lint test elab coverage formal mutants
+
+`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs
+every self-checking test (unit tests, the top-level tests on both builds, the
+target measurements and the model cross-check) and prints the pass and fail
+count, and `make elab` checks the whole design with the synthesis elaboration
+rules (no latches, loops, undriven or multiply driven nets). `make coverage`
+measures line and branch coverage of the RTL, `make formal` runs the
+SymbiYosys proofs and `make mutants` the mutation runs. Outside CI, `make
+synth` synthesizes both builds, `make pnr` lays out the units one by one, and
+`make bcid-study` reruns the study that chose the identification settings. Which tool
+runs each step, and the tool versions, are in `tools/README.rst`.
+
+The layout is: `rtl/` (RTL and file lists `eb.f`, `eb_sim.f`), `dv/` (unit
+testbenches, the top-level testbench, the C reference model, bound checkers,
+scripts and test inputs), `doc/`, `syn/` (constraints and layout settings),
+`formal/`, `sw/` and `tools/`.
+
+## Measured results
+
+All figures are in `doc/results.rst`, with the test that measured each.
+
+| Target | Requirement | Measured | Make target (test) |
+|---|---|---|---|
+| Latency | ET within 8 crossings (120 cycles) of its peak sample's input word | at most 115 cycles, ET of crossing n always in the frame of crossing n (header at T0(n)+105), both builds | `make test` (`latency_small`, `latency_large`) |
+| Readout throughput | no accept lost, busy under 1 % of crossings | small 2,597 of 2,597 accepts, busy 0 %; large 512 of 512, busy 0 % | `make test` (`throughput_small`, `throughput_large`) |
+| Efficiency, unsaturated | at least 99.5 % | 99.933 % (small), 99.935 % (large) | `make test` (`efficiency_unsat_*`) |
+| Efficiency, saturated | at least 99 % | 99.485 % (small), 99.470 % (large) | `make test` (`efficiency_sat_*`) |
+| Clock | 600 MHz at the ASAP7 slow corner | met in synthesis on both builds; 12 of 13 units laid out and met at both corners | `make synth`, `make pnr` |
+| Coverage | 90 % of lines and branches | line 99.8 %, branch 98.8 % | `make coverage` |
+
+## Known issues
+
+The full list, with reasons, is in `doc/results.rst` (Known issues). In short:
+the latency is identical for every channel in crossings but not in cycles
+(95 to 115, fixed per channel); `eb_readout` does not route, so `make pnr`
+fails; an accept arriving exactly 256 ECRs after an open overflow run joins it
+under the wrong event number (a failing formal check, kept); the whole block is
+laid out only unit by unit; several status reads are not compared at the top
+level; the later units have no mutant rows yet.
