@@ -11,9 +11,12 @@ GATESYN_BLACKBOXES := $(foreach model,$(MACRO_MODELS),--ours $(model) --blackbox
 elab_command = $(GATESYN) lint --top $(1) $(addprefix -G ,$(2)) --rules chip --no-latches \
   $(GATESYN_BLACKBOXES) -f $(3)
 
-# One unit test in Poppy, from the same build description as in Verilator
+# One test in Poppy, from the same build description as in Verilator. For a
+# random two-state start of the design give, for example,
+# POPPY_FLAGS='--two-state=random:7 --two-state-module eb_top'.
 POPPY_TEST ?= ram_1r1w
 POPPY_SEED ?= 1
+POPPY_FLAGS ?=
 
 .PHONY: test-poppy
 test-poppy: $$(test.$(POPPY_TEST).deps)
@@ -23,7 +26,7 @@ test-poppy: $$(test.$(POPPY_TEST).deps)
 	  $(if $(test.$(POPPY_TEST).expect),--expect-failure $(call shell_quote,$(test.$(POPPY_TEST).expect))) -- \
 	  $(POPPY) sim --timescale 1ns/1ps $(build.$(test.$(POPPY_TEST).build).flags) \
 	  $(call file_args,$(build.$(test.$(POPPY_TEST).build).files)) \
-	  --top $(build.$(test.$(POPPY_TEST).build).top) --seed $(POPPY_SEED) $(test.$(POPPY_TEST).args)
+	  --top $(build.$(test.$(POPPY_TEST).build).top) --seed $(POPPY_SEED) $(POPPY_FLAGS) $(test.$(POPPY_TEST).args)
 	@dv/scripts/summarize.sh poppy $(BUILD)/poppy $(POPPY_TEST)
 
 # Synthesis, layout, equivalence and gate-level runs for syn/syn.mk
@@ -48,3 +51,22 @@ gate_sim_command = tools/run_gate_sim.sh --top $(1) --netlist $(2) --cells '$(CE
 # $(call pnr_command,NAME,TOP,NETLIST,DIR)
 pnr_command = tools/run_pnr.sh --name $(1) --top $(2) --netlist $(3) --config $(PNR_CONFIG) \
   --signoff $(PNR_SIGNOFF) --check $(PNR_CHECK) --dir $(4) --cores $(PNR_CORES) --laypnr $(LAYPNR)
+
+# Every top-level test of the small build in Poppy, from a random two-state start
+POPPY_ALL_TESTS ?= $(filter %_small,$(foreach test,$(TESTS),$(if $(filter tb_small,$(test.$(test).build)),$(test))))
+POPPY_ALL_FLAGS ?= --two-state=random:$(POPPY_SEED) --two-state-module eb_top
+
+.PHONY: test-second test-second-run
+test-second-run: $(foreach test,$(POPPY_ALL_TESTS),$(BUILD)/poppy/$(test)/result)
+
+$(BUILD)/poppy/%/result: $$(test.$$*.deps) FORCE
+	@dv/scripts/run_check.sh --name poppy.$* --dir $(@D) --pass-line \
+	  --timeout $(or $(test.$*.timeout),$(SIM_TIMEOUT)) -- \
+	  $(POPPY) sim --timescale 1ns/1ps $(build.$(test.$*.build).flags) \
+	  $(call file_args,$(build.$(test.$*.build).files)) \
+	  --top $(build.$(test.$*.build).top) --seed $(POPPY_SEED) $(POPPY_ALL_FLAGS) $(test.$*.args)
+
+test-second:
+	@rm -rf $(BUILD)/poppy
+	@$(SUB_MAKE) test-second-run || true
+	@dv/scripts/summarize.sh poppy $(BUILD)/poppy $(POPPY_ALL_TESTS)
