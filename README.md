@@ -56,12 +56,13 @@ the design review in `doc/design_review.rst`.
 
 The test command, which CI runs through `.ci/run`, is
 
-    make lint test elab coverage formal mutants
+    make lint test test-second elab coverage formal mutants
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs
 every self-checking test (unit tests, the top-level tests on both builds, the
 target measurements and the model cross-check) and prints the pass and fail
-count, and `make elab` checks the whole design with the synthesis elaboration
+count, `make test-second` runs the top-level tests of the small build again in
+the second simulator from a random initial state, and `make elab` checks the whole design with the synthesis elaboration
 rules (no latches, loops, undriven or multiply driven nets). `make coverage`
 measures line and branch coverage of the RTL, `make formal` runs the
 SymbiYosys proofs and `make mutants` the mutation runs. Outside CI, `make
