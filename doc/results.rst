@@ -454,3 +454,15 @@ Known issues
      - The mutant table was drawn from the units whose tests passed first. The
        readout, identification, calibration, spy, playback, slice and top
        files have no rows yet.
+   * - Cover points of the plan
+     - Most coverpoints of the top-level covergroups are unbinned integers, so
+       Verilator gives them 64 automatic bins and a hit on 0 and on 1 land in
+       one bin. They do not yet measure the plan's cover points, and 17 of the
+       44 cover points in ``dv/coverage/cover_points.tsv`` have no covergroup.
+       ``make coverage`` reports them. Line and branch figures are not
+       affected.
+   * - Coverage of the large build
+     - ``make coverage`` takes the small build and the unit tests only, because
+       the instrumented large-build testbench did not finish compiling in 32
+       minutes. The large build adds no statement that the small build lacks
+       apart from the RAM mapping, which the RAM unit tests cover.
