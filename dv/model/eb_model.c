@@ -1538,7 +1538,7 @@ int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
     case R_PED_AVERAGE:
     case R_SPY_DATA:
         *check_mask = 0;
-        if (r.kind == R_SPY_DATA) m->spy_addr[r.slice] = (m->spy_addr[r.slice] + 1) & 0x1FF;
+        if (r.kind == R_SPY_DATA) m->spy_addr[r.slice] = memory_address_step(m->spy_addr[r.slice]);
         break;
     case R_GLOBAL: *data = m->shadow.global[r.index]; break;
     case R_PATTERN:
