@@ -631,25 +631,57 @@ crossing of that accept.
 Queue, overflow and order
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Accepts wait in an accept queue of 16 entries. An overflow-run FIFO of 4 entries
-keeps, in order with the queue, runs of accepts that found no room: each run
-holds the event number and ECR count of its first accept, a count, and the
-test-pulse flag.
+Accepts wait in an accept queue of 16 entries. Accepts that find no room are
+kept as overflow runs in a run FIFO of 64 entries, in order with the queue. A
+run stands for consecutive accepts that share one ECR count, test-pulse flag
+and set of stamped readout settings. It holds the event number and ECR count of
+its first accept, a count of 1 to 65535, the test-pulse flag, the stamped
+settings and the accept-lost flag. The accepts of a run carry the numbers from
+the first number on, one each, modulo 2^24.
 
-An accept enters the queue when the queue has a free entry and the run FIFO has
-a free entry (so that a later overflow can still follow it in order). Otherwise
-it is counted in the newest run, if that run is the newest item in accept order
-and has the same ECR count, test-pulse flag and stamped readout settings, and its
-count is below 65535;
-otherwise it starts a new run if the run FIFO has a free entry. When none of
-these is possible the accept is lost: the sticky accept-lost flag is set, the
-lost accept closes the newest run, and the next accept that is queued or starts
-a run carries the accept-lost flag in its event. Event numbers of lost accepts are
-not reused.
+Each accept is handled in the order of arrival, by the first rule that applies:
+
+1. It enters the queue when the queue has a free entry and the run FIFO has a
+   free entry (so that a later overflow can still follow it in order).
+2. It is counted in the newest run when that run is the newest item in accept
+   order, the accept has the run's ECR count, test-pulse flag and stamped
+   settings, its event number is the run's first number plus the run's count
+   (modulo 2^24), and the count is below 65535.
+3. It starts a new run when the run FIFO has a free entry.
+4. Otherwise the accept is lost. The sticky accept-lost flag is set, and the
+   next accept that enters the queue or starts a run carries the accept-lost
+   flag in its event. Event numbers of lost accepts are not reused.
+
+The number rule of step 2 means that an accept after a lost one, or one whose
+ECR count has wrapped back to the run's value after 256 ECRs, never joins an
+older run. It starts a run of its own.
 
 Every queued accept and every counted run accept leaves as exactly one event, in
 accept order. A run accept leaves as an empty event with the overflow flag, its
-own event number and ECR count, and crossing fields zero.
+own event number and ECR count, the run's test-pulse flag and stamped settings,
+and crossing fields zero. The accept-lost flag of a run is carried by the event
+of its first accept only.
+
+Overflow limit
+^^^^^^^^^^^^^^
+
+The run FIFO is the one limit on overflow. While the queue is full, a new run
+opens at the first overflow accept after a queued accept, at every change of
+ECR count, test-pulse flag or stamped settings between one overflow accept and
+the next, and after every 65535 accepts of one run. An accept can be lost only
+when 64 runs are waiting and it cannot be counted in the newest run. As long as
+fewer than 64 runs are waiting, no accept is lost, whatever the mix of
+physics and test-pulse accepts, ECRs and commits.
+
+For example, with the output stalled and the queue full, 20 test-pulse accepts
+each between physics accepts open 41 runs and lose nothing. A stall that sees
+63 ECRs while accepts keep arriving fills the run FIFO with 64 runs. The first
+accept after the 64th ECR is then lost, and so are the accepts after it until a
+run has left the FIFO.
+
+A run leaves the FIFO when the copy engine takes it in accept order, which
+needs only a free descriptor slot, not derandomizer room. A reset empties the queue and the run FIFO, and
+the accepts that they held leave no event.
 
 Copy and data loss
 ~~~~~~~~~~~~~~~~~~
