@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before any design work, against the requirements, by
 reviewers who had no part in it. A second review of the plan added cases 15 to
-18. Each row gives the failing case, its severity, the fix that is now in the
+18, and a review of the reworked overflow rule of the readout added cases 19 to
+30. Each row gives the failing case, its severity, the fix that is now in the
 specification, and the test or run that covers it. Every test named here is in the suite.
 
 .. list-table::
@@ -65,8 +66,8 @@ specification, and the test or run that covers it. Every test named here is in t
        the newest entry numbers it in the old ECR epoch, and a test-pulse
        accept loses its flag.
      - high
-     - Overflow runs with first event number, ECR count, count and test-pulse
-       flag, closed at every ECR and flag change.
+     - Overflow runs with first event number, ECR count, count, test-pulse flag
+       and stamped settings, in a run FIFO of 64 entries (cases 19 and 20).
      - ``readout``, ``overflow``, ``make formal``
    * - R8
      - A parity error at crossing m makes ``peak[m-1]`` fire with part of the
@@ -149,3 +150,89 @@ specification, and the test or run that covers it. Every test named here is in t
      - The right crossing comes from the pulse time alone, a 25 ns window
        centred on the pulse maximum.
      - ``efficiency_unsat``, ``efficiency_sat``
+   * - 19
+     - With the queue still full, an accept arrives exactly 256 ECRs after an
+       overflow run opened. Its ECR count matches the run's again, so it joins
+       the run and leaves under the run's next number instead of its own.
+     - high
+     - A run is extended only by an accept whose number is the run's first
+       number plus its count and not 0, with no accept lost since the run's
+       last one.
+     - ``overflow_ecr_wrap``, ``make formal``
+   * - 20
+     - With the output stalled and the queue full, test-pulse accepts
+       alternating with physics accepts, or a settings commit, open a new run at
+       every change, and after four changes the accepts vanish without events.
+     - high
+     - A run FIFO of 64 entries, and one stated limit: an accept is lost only
+       when 64 runs wait and it cannot join the newest one.
+     - ``overflow_alternate``, ``overflow_commit``, ``overflow_limit``
+   * - 21
+     - The number of descriptor slots and the moment a queue entry frees were
+       not given, so a model cannot tell which accept of a burst overflows
+       first.
+     - high
+     - The specification gives the 16 descriptor slots, when each entry and
+       slot frees, and leaves the take latency free, with the exact outcome for
+       a held stream.
+     - ``overflow``, ``overflow_limit``
+   * - 22
+     - Sixty-four runs wait behind a partly drained queue while the
+       derandomizer holds few beats, so ``busy`` is low while accepts are lost.
+     - high
+     - ``busy`` is also high while the run FIFO holds a run.
+     - ``overflow_limit``, ``readout``
+   * - 23
+     - A lost accept leaves no event and software cannot tell how many were
+       lost.
+     - high
+     - LOST_COUNT counts lost accepts. The limit stays, stated in the
+       specification as the one way to lose an accept.
+     - ``overflow_limit``, ``regs``
+   * - 24
+     - Software clears STICKY bit 3 before the next accept arrives, and it is
+       unclear whether the next event still carries the accept-lost flag.
+     - medium
+     - The flag comes from a pending bit of the readout, separate from the
+       sticky flag.
+     - ``overflow_limit``
+   * - 25
+     - A run ending at number 2^24-1 is joined, 256 ECRs later, by the accept
+       numbered 0.
+     - low
+     - An accept numbered 0 never joins a run (case 19).
+     - ``make formal``
+   * - 26
+     - A zero-suppressed event in which no channel passes has no defined flags
+       or central index.
+     - medium
+     - Flag 4 set, flag 5 clear, central index sent.
+     - ``random``
+   * - 27
+     - The meeting-request rows for two accepts in one crossing and for an
+       internal and external accept in one cycle contradict the queue rules
+       when the queue has one free entry or an ECR falls between them.
+     - medium
+     - Both rows now defer to the queue rules, and flag 0 means counted in an
+       overflow run.
+     - ``overflow``
+   * - 28
+     - OVERFLOW_COUNT could count at arrival or when the event is sent, and
+       count starts or joins.
+     - low
+     - Counted at arrival, for every accept that starts or joins a run.
+     - ``registers``
+   * - 29
+     - The copy text let a queued accept behind a waiting run be copied first,
+       and stated the data-lost condition backwards.
+     - low
+     - The copy engine takes every item in accept order, and a lost window is
+       sent as a data-lost event.
+     - ``overflow``, ``make formal``
+   * - 30
+     - A reset in the middle of an event leaves the sink with a packet that has
+       no TLAST.
+     - low
+     - The specification says that such an event is never completed and the
+       sink must drop it.
+     - ``reset``

@@ -637,24 +637,29 @@ run stands for consecutive accepts that share one ECR count, test-pulse flag
 and set of stamped readout settings. It holds the event number and ECR count of
 its first accept, a count of 1 to 65535, the test-pulse flag, the stamped
 settings and the accept-lost flag. The accepts of a run carry the numbers from
-the first number on, one each, modulo 2^24.
+the first number on, one each. A run never holds event number 0, so its numbers
+never wrap.
 
 Each accept is handled in the order of arrival, by the first rule that applies:
 
 1. It enters the queue when the queue has a free entry and the run FIFO has a
    free entry (so that a later overflow can still follow it in order).
 2. It is counted in the newest run when that run is the newest item in accept
-   order, the accept has the run's ECR count, test-pulse flag and stamped
-   settings, its event number is the run's first number plus the run's count
-   (modulo 2^24), and the count is below 65535.
+   order, no accept has been lost since the run's last accept, the accept has
+   the run's ECR count, test-pulse flag and stamped settings, its event number
+   is not 0 and equals the run's first number plus the run's count, and the
+   count is below 65535.
 3. It starts a new run when the run FIFO has a free entry.
-4. Otherwise the accept is lost. The sticky accept-lost flag is set, and the
-   next accept that enters the queue or starts a run carries the accept-lost
-   flag in its event. Event numbers of lost accepts are not reused.
+4. Otherwise the accept is lost. STICKY bit 3 is set, LOST_COUNT counts it,
+   and the next accept that enters the queue or starts a run carries the
+   accept-lost flag in its event. Event numbers of lost accepts are not reused.
 
-The number rule of step 2 means that an accept after a lost one, or one whose
-ECR count has wrapped back to the run's value after 256 ECRs, never joins an
-older run. It starts a run of its own.
+The accept-lost flag of an event comes from a pending bit of the readout, set by
+a lost accept and cleared by the next accept that enters the queue or starts a
+run. It is separate from STICKY bit 3, so clearing the sticky flag does not
+clear it. The first accept after every ECR has number 0, so by step 2 an accept
+never joins a run of an older ECR, even when 256 ECRs have brought the ECR count
+back to the run's value.
 
 Every queued accept and every counted run accept leaves as exactly one event, in
 accept order. A run accept leaves as an empty event with the overflow flag, its
@@ -668,7 +673,8 @@ Overflow limit
 The run FIFO is the one limit on overflow. While the queue is full, a new run
 opens at the first overflow accept after a queued accept, at every change of
 ECR count, test-pulse flag or stamped settings between one overflow accept and
-the next, and after every 65535 accepts of one run. An accept can be lost only
+the next, at the first accept after every ECR (number 0), and after every 65535
+accepts of one run. An accept can be lost only
 when 64 runs are waiting and it cannot be counted in the newest run. As long as
 fewer than 64 runs are waiting, no accept is lost, whatever the mix of
 physics and test-pulse accepts, ECRs and commits.
@@ -679,21 +685,38 @@ each between physics accepts open 41 runs and lose nothing. A stall that sees
 accept after the 64th ECR is then lost, and so are the accepts after it until a
 run has left the FIFO.
 
-A run leaves the FIFO when the copy engine takes it in accept order, which
-needs only a free descriptor slot, not derandomizer room. A reset empties the queue and the run FIFO, and
-the accepts that they held leave no event.
+Queue entries, runs and descriptor slots
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The copy engine takes the waiting items in accept order. A queued accept is
+taken once the derandomizer has room for its whole event and one of the 16
+descriptor slots is free; a run is taken once a descriptor slot is free, and
+leaves as its events one after the other. The queue entry or run entry is freed
+when the item is taken, and the descriptor slot when the last event of the item
+has sent its trailer beat. The number of cycles between room appearing and the
+take is not fixed by this document, so when the stream moves, which accept of a
+burst is the first to overflow is free within these rules. With ``m_axis_tready``
+held low and the derandomizer and descriptor slots full, the queue takes exactly
+the next accepts up to 16 entries and the one after them overflows.
+
+Reset
+^^^^^
+
+A reset empties the queue, the run FIFO, the descriptor slots and the
+derandomizer, and the accepts that they held leave no event. An event cut short
+by the reset is never completed: ``m_axis_tvalid`` falls without a TLAST beat, so
+the sink must drop a partial packet when the block is reset.
 
 Copy and data loss
 ~~~~~~~~~~~~~~~~~~
 
-The copy engine takes the oldest queued accept once the derandomizer has room for
-the whole event and a descriptor slot is free. Before copying it checks that every
+When the copy engine takes a queued accept, it first checks that every
 row of the window has been written since reset and will not be overwritten
 before the copy ends. In terms of the index, the window is lost when any row
 precedes the first crossing written after reset, or when its oldest row is more
 than 125 crossings (126 in the small build) older than the crossing in which the
-copy is decided, or when the accept has waited more than 1024 crossings. If not, the event is sent as an empty event with the
-data-lost flag and the sticky data-lost flag is set. At the target load and with
+copy is decided, or when the accept has waited more than 1024 crossings. A lost
+window is sent as an empty event with the data-lost flag and the sticky data-lost flag is set. At the target load and with
 ``L`` from 16 to 80 no data is lost.
 
 Event format
@@ -754,7 +777,7 @@ halfwords.
    * - Bit
      - Meaning
    * - 0
-     - overflow: the accept found no queue entry
+     - overflow: the accept was counted in an overflow run
    * - 1
      - data lost: the window was not intact
    * - 2
@@ -791,6 +814,9 @@ above-threshold bit set.
 
 An empty event (overflow or data lost) is header, header and trailer, 3 beats.
 Its header beat 1 carries ``W``, ``P``, ``L`` and zero suppression as stamped.
+A zero-suppressed event in which no channel passes is also 3 beats, but it is
+not empty: it carries flag 4 and not flag 5, and its header beat 1 carries the
+central index.
 
 Stream and busy
 ~~~~~~~~~~~~~~~
@@ -800,7 +826,8 @@ valid hold until ``m_axis_tready`` is high. ``busy`` is high when any holds:
 
 * reset, or fewer than 128 crossings written since reset,
 * the derandomizer holds or has reserved at least ``BUSY_CONFIG.level`` beats,
-* the accept queue holds at least ``BUSY_CONFIG.queue`` entries.
+* the accept queue holds at least ``BUSY_CONFIG.queue`` entries,
+* the run FIFO holds at least one run.
 
 ``busy`` is advisory. Accepts that arrive while it is high are handled like any
 other.
@@ -912,17 +939,20 @@ once.
    * - 0x0020
      - OVERFLOW_COUNT
      - RO
-     - accepts counted in overflow runs
+     - accepts that started or joined an overflow run, counted as they arrive
    * - 0x0024
      - DATA_LOST_COUNT
      - RO
-     - events sent (all three counters wrap at 2^32 and are cleared by
-       COMMAND bit 4) with data lost
+     - events sent with the data-lost flag
    * - 0x0028
      - EVENT_COUNT
      - RO
-     - events sent (all three counters wrap at 2^32 and are cleared by
-       COMMAND bit 4)
+     - events sent
+   * - 0x002C
+     - LOST_COUNT
+     - RO
+     - accepts lost, counted as they arrive (all four counters wrap at 2^32 and
+       are cleared by COMMAND bit 4)
    * - 0x0040
      - ORBIT_LENGTH
      - RW shadow
@@ -1104,9 +1134,11 @@ Meeting requests
    * - ECR and accept in one cycle
      - ECR first, the accept is event 0 of the new ECR count
    * - Two accepts in one crossing
-     - two events with consecutive numbers and the same crossing
+     - two events, numbered in arrival order (an ECR between them applies) and
+       each with the crossing of its own cycle
    * - Internal and external accept in one cycle
-     - both queued, external first
+     - numbered and handled one after the other, external first, each by the
+       queue rules
    * - BCR and accept in one cycle
      - the accept belongs to the crossing of that cycle
    * - AXI write during the commit hold-off
