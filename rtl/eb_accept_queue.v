@@ -7,7 +7,7 @@
 // entry or a run, so the copy engine takes both kinds in accept order.
 module eb_accept_queue #(
     parameter QUEUE_DEPTH = 16,
-    parameter RUN_DEPTH   = 4
+    parameter RUN_DEPTH   = 64
 ) (
     input wire clk,
     input wire rst_n,
@@ -53,6 +53,7 @@ module eb_accept_queue #(
     input  wire                        run_pop,
 
     output wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
+    output wire                             run_waiting,
 
     output wire overflow,
     output wire accept_lost
@@ -157,6 +158,7 @@ module eb_accept_queue #(
   reg [RUN_PTR_W-1:0] newest_ptr_reg;
   reg [KEY_W-1:0] newest_key_reg;
   reg [`EB_RUN_COUNT_W-1:0] newest_count_reg;
+  reg [`EB_EVENT_W-1:0] newest_next_event_reg;
   reg last_is_run_reg;
   reg lost_pending_reg;
 
@@ -172,8 +174,11 @@ module eb_accept_queue #(
   };
   wire queue_has_room = (queue_count_reg != QUEUE_FULL);
   wire run_has_room = (run_fill_reg != RUN_FULL);
+  // The event number must follow the run's last one and must not be 0: after
+  // 256 ECRs the ECR count alone would match a run opened in an older epoch.
+  wire number_follows = (acc_event_reg == newest_next_event_reg) && (acc_event_reg != {`EB_EVENT_W{1'b0}});
   wire run_extendable = last_is_run_reg && (run_fill_reg != {RUN_COUNT_W{1'b0}}) && (newest_key_reg == acc_key) &&
-      (newest_count_reg != RUN_COUNT_MAX);
+      number_follows && (newest_count_reg != RUN_COUNT_MAX);
 
   wire admit_queue = acc_valid_reg && queue_has_room && run_has_room;
   wire admit_extend = acc_valid_reg && !(queue_has_room && run_has_room) && run_extendable;
@@ -256,6 +261,9 @@ module eb_accept_queue #(
       newest_count_reg <= {{(`EB_RUN_COUNT_W - 1) {1'b0}}, 1'b1};
     end else if (admit_extend) begin
       newest_count_reg <= newest_count_reg + 1'b1;
+    end
+    if (admit_new_run || admit_extend) begin
+      newest_next_event_reg <= acc_event_reg + 1'b1;
     end
   end
 
@@ -365,6 +373,7 @@ module eb_accept_queue #(
   assign run_accept_lost  = run_accept_lost_mem[run_rd_ptr_reg];
 
   assign queue_count      = queue_count_reg;
+  assign run_waiting      = (run_fill_reg != {RUN_COUNT_W{1'b0}});
   assign overflow         = overflow_reg;
   assign accept_lost      = accept_lost_reg;
 

@@ -8,7 +8,7 @@
 module eb_readout #(
     parameter NUM_SLICES  = 16,
     parameter QUEUE_DEPTH = 16,
-    parameter RUN_DEPTH   = 4
+    parameter RUN_DEPTH   = 64
 ) (
     input wire clk,
     input wire rst_n,
@@ -134,6 +134,7 @@ module eb_readout #(
   wire                        run_accept_lost;
   wire                        run_pop;
   wire [   QUEUE_COUNT_W-1:0] queue_count;
+  wire                        run_waiting;
 
   eb_accept_queue #(
       .QUEUE_DEPTH(QUEUE_DEPTH),
@@ -177,6 +178,7 @@ module eb_readout #(
       .run_accept_lost (run_accept_lost),
       .run_pop         (run_pop),
       .queue_count     (queue_count),
+      .run_waiting     (run_waiting),
       .overflow        (overflow),
       .accept_lost     (accept_lost)
   );
@@ -379,7 +381,7 @@ module eb_readout #(
       busy_reg <= 1'b1;
     end else begin
       busy_reg <= !rows_written_reg[7] || ({{(32 - WORDS_W - BEAT_SHIFT) {1'b0}}, fill_beats} >= {16'h0000, busy_level_reg}) ||
-          ({{(32 - QUEUE_COUNT_W) {1'b0}}, queue_count} >= {27'd0, busy_queue_reg});
+          ({{(32 - QUEUE_COUNT_W) {1'b0}}, queue_count} >= {27'd0, busy_queue_reg}) || run_waiting;
     end
   end
 

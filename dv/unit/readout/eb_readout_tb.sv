@@ -383,7 +383,9 @@ module eb_readout_tb;
     end else if (last_is_run && (run_model.size() != 0) && (run_model[$].first.ecr == a.ecr) &&
                  (run_model[$].first.test_pulse == a.test_pulse) && (run_model[$].first.window == a.window) &&
                  (run_model[$].first.pre == a.pre) && (run_model[$].first.latency == a.latency) &&
-                 (run_model[$].first.zs == a.zs) && (run_model[$].count < 65535)) begin
+                 (run_model[$].first.zs == a.zs) && (run_model[$].count < 65535) &&
+                 (a.event_number != 0) &&
+                 (a.event_number == (run_model[$].first.event_number + run_model[$].count) % (1 << 24))) begin
       run_model[$].count++;
       expect_overflow_pulse = 1'b1;
       count_overflow++;
@@ -681,8 +683,10 @@ module eb_readout_tb;
       begin
         automatic bit rows_low = (rows_written < 128);
         automatic bit queue_high = (queue_model.size() >= active_queue);
-        automatic bit need_busy = rows_low || queue_high || (fill_lower() >= active_level);
-        automatic bit allow_idle = !rows_low && !queue_high && (fill_upper() < active_level);
+        automatic bit runs = (run_model.size() != 0);
+        automatic bit need_busy = rows_low || queue_high || runs || (fill_lower() >= active_level);
+        automatic bit fill_low = (fill_upper() < active_level);
+        automatic bit allow_idle = !rows_low && !queue_high && !runs && fill_low;
         need_busy_run  = need_busy ? need_busy_run + 1 : 0;
         allow_idle_run = allow_idle ? allow_idle_run + 1 : 0;
         if ((need_busy_run > 3) && !busy) begin
