@@ -127,6 +127,7 @@ module eb_regs #(
   localparam [4:0] WORD_OVERFLOW_COUNT = 5'd8;
   localparam [4:0] WORD_DATA_LOST_COUNT = 5'd9;
   localparam [4:0] WORD_EVENT_COUNT = 5'd10;
+  localparam [4:0] WORD_LOST_COUNT = 5'd11;
   localparam [4:0] WORD_ORBIT_LENGTH = 5'd16;
   localparam [4:0] WORD_VETO = 5'd17;
   localparam [4:0] WORD_SAT_CODE = 5'd18;
@@ -186,7 +187,7 @@ module eb_regs #(
       if (addr[15:7] == 9'd0) begin
         case (addr[6:2])
           WORD_ID, WORD_STATUS, WORD_ORBIT_COUNT, WORD_EVENT_NUMBER,
-          WORD_OVERFLOW_COUNT, WORD_DATA_LOST_COUNT, WORD_EVENT_COUNT: begin
+          WORD_OVERFLOW_COUNT, WORD_DATA_LOST_COUNT, WORD_EVENT_COUNT, WORD_LOST_COUNT: begin
             readable = 1'b1;
           end
           WORD_STICKY, WORD_IRQ_ENABLE: begin
@@ -641,12 +642,14 @@ module eb_regs #(
   reg [31:0] overflow_count_reg;
   reg [31:0] data_lost_count_reg;
   reg [31:0] event_count_reg;
+  reg [31:0] lost_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n || counters_clear) begin
       overflow_count_reg  <= 32'd0;
       data_lost_count_reg <= 32'd0;
       event_count_reg     <= 32'd0;
+      lost_count_reg      <= 32'd0;
     end else begin
       if (overflow) begin
         overflow_count_reg <= overflow_count_reg + 32'd1;
@@ -656,6 +659,9 @@ module eb_regs #(
       end
       if (event_sent) begin
         event_count_reg <= event_count_reg + 32'd1;
+      end
+      if (accept_lost) begin
+        lost_count_reg <= lost_count_reg + 32'd1;
       end
     end
   end
@@ -700,6 +706,7 @@ module eb_regs #(
       WORD_OVERFLOW_COUNT:  rd_global_value = overflow_count_reg;
       WORD_DATA_LOST_COUNT: rd_global_value = data_lost_count_reg;
       WORD_EVENT_COUNT:     rd_global_value = event_count_reg;
+      WORD_LOST_COUNT:      rd_global_value = lost_count_reg;
       WORD_ORBIT_LENGTH:    rd_global_value = orbit_length_word;
       WORD_VETO:            rd_global_value = veto_word;
       WORD_SAT_CODE:        rd_global_value = sat_code_word;

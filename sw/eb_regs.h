@@ -20,6 +20,7 @@
 #define EB_OVERFLOW_COUNT                   0x0020u
 #define EB_DATA_LOST_COUNT                  0x0024u
 #define EB_EVENT_COUNT                      0x0028u
+#define EB_LOST_COUNT                       0x002Cu
 #define EB_ORBIT_LENGTH                     0x0040u
 #define EB_VETO                             0x0044u
 #define EB_SAT_CODE                         0x0048u

@@ -28,6 +28,7 @@
 #define A_OVERFLOW_COUNT 0x0020
 #define A_DATA_LOST_COUNT 0x0024
 #define A_EVENT_COUNT 0x0028
+#define A_LOST_COUNT 0x002C
 #define A_GLOBAL_FIRST 0x0040
 #define A_PATTERN 0x1000
 #define A_RATE 0x3000
@@ -264,6 +265,7 @@ struct eb_model {
     /* readout counters and sticky bits 2 to 4, known once every accept is resolved */
     uint32_t events_sent;
     uint32_t overflow_counted;
+    uint32_t lost_counted;
     uint32_t data_lost_sent;
     int64_t counters_cleared;
     int readout_sticky[5];
@@ -521,6 +523,7 @@ static void reset_state(eb_model *m) {
     m->lost_since_event = 0;
     m->events_sent = 0;
     m->overflow_counted = 0;
+    m->lost_counted = 0;
     m->data_lost_sent = 0;
     m->counters_cleared = -1000000;
     memset(m->readout_sticky, 0, sizeof m->readout_sticky);
@@ -1266,6 +1269,7 @@ static reg_t decode(const eb_model *m, uint32_t addr) {
     case A_OVERFLOW_COUNT:
     case A_DATA_LOST_COUNT:
     case A_EVENT_COUNT:
+    case A_LOST_COUNT:
         r.kind = R_COUNTER;
         r.index = (int)(a - A_OVERFLOW_COUNT) / 4;
         return r;
@@ -1413,6 +1417,7 @@ int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb) {
             if (data & 16) {
                 m->events_sent = 0;
                 m->overflow_counted = 0;
+                m->lost_counted = 0;
                 m->data_lost_sent = 0;
                 m->counters_cleared = m->cycle;
                 for (int s = 0; s < m->slices; s++) {
@@ -1527,7 +1532,8 @@ int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
         if (changed_since(m->event_change, ar_cycle)) *check_mask = 0;
         break;
     case R_COUNTER: {
-        uint32_t counters[3] = {m->overflow_counted, m->data_lost_sent, m->events_sent};
+        uint32_t counters[4] = {m->overflow_counted, m->data_lost_sent, m->events_sent,
+                                m->lost_counted};
         *data = counters[r.index];
         if (!readout_settled(m, (int64_t)ar_cycle) || m->counters_cleared >= (int64_t)ar_cycle - 4)
             *check_mask = 0;
@@ -1691,6 +1697,7 @@ static int lose_accept(eb_model *m, int i) {
         errors++;
     }
     a->status = ACC_LOST;
+    if (a->cycle > m->counters_cleared) m->lost_counted++;
     readout_flag(m, 3, a->cycle, a->cycle);
     m->stat[EB_STAT_ACCEPTS_LOST]++;
     return errors;

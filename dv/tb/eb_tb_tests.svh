@@ -840,7 +840,7 @@ class eb_test_registers extends eb_test_base;
     for (int w = 0; w < 16; w++) env.read(channel_address(17, w), value);
     for (int w = 0; w < 16; w++) env.read(lane_address(1, w), value);
     // unmapped and read-only
-    env.read(16'h002C, value);
+    env.read(16'h0030, value);
     env.read(16'h0FFC, value);
     env.read(16'h1200, value);
     env.read(16'h3000 + 16'(4 * 15 * knobs.num_slices), value);

@@ -234,7 +234,7 @@ module eb_regs_tb;
     if (addr < 16'h0080) begin
       a.kind = KIND_GLOBAL;
       case (word)
-        0, 2, 6, 7, 8, 9, 10: a.readable = 1;
+        0, 2, 6, 7, 8, 9, 10, 11: a.readable = 1;
         1: begin
           a.readable = 1;
           a.writable = 1;
@@ -339,6 +339,7 @@ module eb_regs_tb;
   logic [31:0] model_overflow_count;
   logic [31:0] model_data_lost_count;
   logic [31:0] model_event_count;
+  logic [31:0] model_lost_count;
   logic model_irq;
   logic [4:0] model_command;
   logic model_commit;
@@ -367,6 +368,7 @@ module eb_regs_tb;
       model_overflow_count <= '0;
       model_data_lost_count <= '0;
       model_event_count <= '0;
+      model_lost_count <= '0;
       model_irq <= 1'b0;
       model_command <= '0;
       model_commit <= 1'b0;
@@ -413,6 +415,7 @@ module eb_regs_tb;
       model_overflow_count <= counters_clear ? 0 : model_overflow_count + overflow;
       model_data_lost_count <= counters_clear ? 0 : model_data_lost_count + data_lost;
       model_event_count <= counters_clear ? 0 : model_event_count + event_sent;
+      model_lost_count <= counters_clear ? 0 : model_lost_count + accept_lost;
       model_reg <= next_reg;
     end
   end
@@ -428,6 +431,7 @@ module eb_regs_tb;
       8: return model_overflow_count;
       9: return model_data_lost_count;
       10: return model_event_count;
+      11: return model_lost_count;
       default: return model_reg[word];
     endcase
   endfunction
@@ -1009,10 +1013,13 @@ module eb_regs_tb;
     pulse_inputs(5'b10100, 7);
     pulse_inputs(5'b00001, 5);
     pulse_inputs(5'b10101, 3);
+    pulse_inputs(5'b01000, 4);
     read_expect(16'h0020, expected_global(8), OKAY);
     read_expect(16'h0024, expected_global(9), OKAY);
     read_expect(16'h0028, expected_global(10), OKAY);
-    if (model_overflow_count != 10 || model_data_lost_count != 10 || model_event_count != 8)
+    read_expect(16'h002C, expected_global(11), OKAY);
+    if (model_overflow_count != 10 || model_data_lost_count != 10 || model_event_count != 8 ||
+        model_lost_count != 4)
       fail("counter model out of step with the pulses sent");
 
     // a clear in the cycle of a new pulse leaves the flag set
