@@ -690,14 +690,21 @@ Queue entries, runs and descriptor slots
 
 The copy engine takes the waiting items in accept order. A queued accept is
 taken once the derandomizer has room for its whole event and one of the 16
-descriptor slots is free; a run is taken once a descriptor slot is free, and
+descriptor slots is free. A run is taken once a descriptor slot is free, and
 leaves as its events one after the other. The queue entry or run entry is freed
-when the item is taken, and the descriptor slot when the last event of the item
-has sent its trailer beat. The number of cycles between room appearing and the
-take is not fixed by this document, so when the stream moves, which accept of a
-burst is the first to overflow is free within these rules. With ``m_axis_tready``
-held low and the derandomizer and descriptor slots full, the queue takes exactly
-the next accepts up to 16 entries and the one after them overflows.
+when the item is taken. The output stage then takes the items from the
+descriptor slots in order, one at a time, and the slot is freed when the output
+stage takes its item, before the item's first header beat. The output stage
+holds that item until the trailer beat of its last event.
+
+The number of cycles between room appearing and the take is not fixed by this
+document, so when the stream moves, which accept of a burst is the first to
+overflow is free within these rules. When ``m_axis_tready`` is held low from an
+idle readout, the output stage takes the first accept, the descriptor slots take
+the next 16 as long as the derandomizer has room for them, and the queue takes
+the next 16. The accept after them overflows. For example, with window 5 and no
+zero suppression in the small build (93 beats an event), the 34th accept is the
+first to overflow.
 
 Reset
 ^^^^^
