@@ -637,8 +637,8 @@ run stands for consecutive accepts that share one ECR count, test-pulse flag
 and set of stamped readout settings. It holds the event number and ECR count of
 its first accept, a count of 1 to 65535, the test-pulse flag, the stamped
 settings and the accept-lost flag. The accepts of a run carry the numbers from
-the first number on, one each. A run never holds event number 0, so its numbers
-never wrap.
+the first number on, one each. Only the first accept of a run can have event
+number 0, so the numbers of a run never wrap.
 
 Each accept is handled in the order of arrival, by the first rule that applies:
 
