@@ -1604,6 +1604,10 @@ static int64_t seq_at(const eb_model *m, int64_t cycle) {
 }
 
 /* Readout events */
+#define QUEUE_ENTRIES 16
+#define RUN_FIFO_ENTRIES 64
+#define RUN_COUNT_MAX 65535
+
 static void occupancy_bounds(const eb_model *m, int i, int *queue_upper, int *runs_upper) {
     const accept_t *a = &m->accepts[i];
     int queue = 0, runs = 0, settled = 0;
@@ -1633,13 +1637,16 @@ static void occupancy_bounds(const eb_model *m, int i, int *queue_upper, int *ru
     *runs_upper = runs;
 }
 
+/* The previous accept is the newest of its run, so the run's first number plus its count is
+ * the number after the previous accept's. Run numbers never wrap, so number 0 never joins. */
 static int can_join_run(const eb_model *m, int i) {
     if (i == 0) return 0;
     const accept_t *a = &m->accepts[i];
     const accept_t *b = &m->accepts[i - 1];
     return b->status == ACC_OVERFLOW && b->ecr == a->ecr && b->test_pulse == a->test_pulse &&
            b->window == a->window && b->pre == a->pre && b->latency == a->latency &&
-           b->zs == a->zs && b->run_count < 65535;
+           b->zs == a->zs && a->event == b->event + 1 &&
+           b->run_count < RUN_COUNT_MAX;
 }
 
 static void assign_run(eb_model *m, int i) {
@@ -1683,7 +1690,7 @@ static int lose_accept(eb_model *m, int i) {
     occupancy_bounds(m, i, &queue_upper, &runs_upper);
     int errors = 0;
     if (a->stall_epoch) runs_upper = runs_upper > stall_runs(m, i) ? runs_upper : stall_runs(m, i);
-    if (runs_upper < 4 || can_join_run(m, i)) {
+    if (runs_upper < RUN_FIFO_ENTRIES || can_join_run(m, i)) {
         mismatch(m, "accept at edge %lld (event %u, ECR %d, crossing %d) has no event; the queue "
                     "held at most %d and the run FIFO at most %d entries%s",
                  (long long)a->cycle, a->event, a->ecr, a->crossing, queue_upper, runs_upper,
@@ -1856,7 +1863,7 @@ static int check_event(eb_model *m, const uint64_t *beats, int count) {
         a->status = ACC_OVERFLOW;
         assign_run(m, i);
         m->stat[EB_STAT_EVENTS_OVERFLOW]++;
-        if (queue_upper < 16 && runs_upper < 4 && !a->stall_epoch) {
+        if (queue_upper < QUEUE_ENTRIES && runs_upper < RUN_FIFO_ENTRIES && !a->stall_epoch) {
             mismatch(m, "event %u (accept edge %lld) is an overflow event but the queue held at most "
                         "%d entries and the run FIFO at most %d",
                      event, (long long)a->cycle, queue_upper, runs_upper);
@@ -1865,15 +1872,16 @@ static int check_event(eb_model *m, const uint64_t *beats, int count) {
         if (a->stall_epoch) {
             int queued_before;
             int earlier = stall_first_overflow(m, i, &queued_before);
-            if (!earlier && queued_before < 16) {
+            if (!earlier && queued_before < QUEUE_ENTRIES) {
                 mismatch(m, "event %u overflowed after only %d queued accepts with the stream held",
                          event, queued_before);
                 errors++;
             }
-            if (stall_runs(m, i) > 4) {
-                mismatch(m, "event %u opened a fifth overflow run with the stream held (expected the "
-                            "accept lost)",
-                         event);
+            /* runs cannot leave while the stream is held, so every run of the stall still waits */
+            if (a->run_count == 1 && stall_runs(m, i) >= RUN_FIFO_ENTRIES) {
+                mismatch(m, "event %u (accept edge %lld) opened overflow run %d with the stream held "
+                            "(expected the accept lost)",
+                         event, (long long)a->cycle, stall_runs(m, i) + 1);
                 errors++;
             }
         }

@@ -171,6 +171,7 @@ package eb_tb_pkg;
   `include "eb_tb_agents.svh"
   `include "eb_tb_env.svh"
   `include "eb_tb_tests.svh"
+  `include "eb_tb_tests_overflow.svh"
   `include "eb_tb_targets.svh"
 
 endpackage
