@@ -15,8 +15,12 @@ class eb_expected_event;
 endclass
 
 // Keeps its own list of the events every accept must give, from the strobes it sends and the
-// settings it commits, and holds the stream against it after the model has compared each event.
+// settings it commits, and compares the stream with it after the model has checked each event.
 class eb_overflow_test extends eb_test_base;
+  localparam int DESCRIPTOR_SLOTS = 16;
+  localparam int QUEUE_ENTRIES = 16;
+  localparam int FILL_ACCEPTS = DESCRIPTOR_SLOTS + QUEUE_ENTRIES + 2;
+
   eb_expected_event expected          [$];
   int               ecr_count;
   int               next_number;
@@ -28,7 +32,7 @@ class eb_overflow_test extends eb_test_base;
   int               pre                    = 2;
   int               latency                = 40;
   bit               zs;
-  int               fill_accepts           = 48;
+  bit               sticky_lost;
   int               checks_failed;
   string            first_check;
 
@@ -37,14 +41,21 @@ class eb_overflow_test extends eb_test_base;
     min_events = 40;
   endfunction
 
+  // Lost accepts show only when a later event skips their numbers, so the stream is left
+  // to go quiet instead of waiting for every accept, and accepts that never left fail here.
   virtual task run();
     env.events.keep_events = 1;
     prepare();
     body();
-    drain();
+    release_stall();
+    wait_stream_idle(3000);
+    env.wait_axil_idle();
     check_events();
     check_counters();
-    finish_test();
+    env.sb.finish();
+    check(eb_model_events_pending(env.sb.model) == 0, $sformatf(
+          "%0d accepts never left as events", eb_model_events_pending(env.sb.model)));
+    report();
   endtask
 
   // Settings written before the first commit
@@ -95,6 +106,7 @@ class eb_overflow_test extends eb_test_base;
     if (lost) begin
       accepts_lost++;
       lost_pending = 1;
+      sticky_lost  = 1;
       next_number  = (next_number + 1) % (1 << 24);
       return;
     end
@@ -119,8 +131,8 @@ class eb_overflow_test extends eb_test_base;
   task strobe(int strobes, string what = "", bit lost = 0);
     env.strobes.request(strobes);
     env.wait_cycles(1);
-    if (strobes & STROBE_ECR) note_ecr();
-    if (strobes & STROBE_L1A) note_accept(0, what, lost);
+    if ((strobes & STROBE_ECR) != 0) note_ecr();
+    if ((strobes & STROBE_L1A) != 0) note_accept(0, what, lost);
   endtask
 
   task strobe_at(int crossing, int phase, int strobes, string what = "", bit lost = 0);
@@ -150,15 +162,16 @@ class eb_overflow_test extends eb_test_base;
     eb_model_set_option(env.sb.model, OPT_STALL, 0);
   endtask
 
-  // Fills the derandomizer and the queue with the stream held. Three crossings between
-  // accepts give the copy engine time for each event, so the queue fills only once the
-  // derandomizer is full, and the last accepts open the first run.
+  // Fills the descriptor slots and the queue with the stream held, and opens the first run
+  // with the last two accepts. Three crossings between accepts leave the copy engine ample
+  // time to take each one, so exactly the first 32 find room.
   task fill_queue();
-    for (int i = 0; i < fill_accepts; i++) begin
+    for (int i = 0; i < FILL_ACCEPTS; i++) begin
+      overflow_expected = i >= DESCRIPTOR_SLOTS + QUEUE_ENTRIES;
       strobe(STROBE_L1A, $sformatf("fill %0d", i));
       run_crossings(3);
     end
-    run_crossings(4);
+    run_crossings(40);
     overflow_expected = 1;
   endtask
 
@@ -226,7 +239,7 @@ class eb_overflow_test extends eb_test_base;
     foreach (expected[i]) if (expected[i].accept_lost) flagged--;
     check(flagged == 0, $sformatf(
           "%0d more events than expected carry the accept-lost flag", flagged));
-    check(eb_model_stat(env.sb.model, STAT_ACCEPTS) == accepts_sent, $sformatf(
+    check(eb_model_stat(env.sb.model, STAT_ACCEPTS) == longint'(accepts_sent), $sformatf(
           "the test sent %0d accepts by its own count and the model took %0d",
           accepts_sent,
           eb_model_stat(
@@ -256,8 +269,12 @@ class eb_overflow_test extends eb_test_base;
     env.read(REG_STICKY, value);
     check(value[2] == (overflow > 0), $sformatf(
           "STICKY.overflow %0d after %0d overflow events", value[2], overflow));
-    check(value[3] == (accepts_lost > 0), $sformatf(
-          "STICKY.accept_lost %0d after %0d lost accepts", value[3], accepts_lost));
+    check(value[3] == sticky_lost, $sformatf(
+          "STICKY.accept_lost %0d, expected %0d (%0d accepts lost)",
+          value[3],
+          sticky_lost,
+          accepts_lost
+          ));
   endtask
 endclass
 
@@ -359,8 +376,8 @@ endclass
 class eb_test_overflow_commit extends eb_overflow_test;
   // window 3, pre 1, latency 60, zero suppression
   localparam bit [31:0] SETTINGS_NEW = 32'h1_3C13;
-  // window 0, pre 3 and latency 10 act as window 1, pre 0, latency 16
-  localparam bit [31:0] SETTINGS_CLAMPED = 32'h0_0A30;
+  // window 0, pre 3 and latency 10 act as window 1, pre 0, latency 16, with zero suppression
+  localparam bit [31:0] SETTINGS_CLAMPED = 32'h1_0A30;
 
   function new(eb_env env);
     super.new(env, "overflow_commit");
@@ -424,6 +441,7 @@ class eb_test_overflow_limit extends eb_overflow_test;
     env.write(REG_READOUT_CONFIG, SETTINGS);
     env.write(REG_TP_CONFIG, 32'(TP_CROSSING) | (32'(TP_DELAY) << 16));
     env.write(REG_IRQ_ENABLE, 32'h1C);
+    env.write(REG_BUSY_CONFIG, 32'h1F_FFFF);
     stamp(SETTINGS);
   endtask
 
@@ -433,14 +451,21 @@ class eb_test_overflow_limit extends eb_overflow_test;
     check(value[3] == accept_lost, $sformatf("STICKY.accept_lost %0d %s", value[3], when));
   endtask
 
+  // busy follows the run FIFO alone with these thresholds
+  task check_busy(bit level, string when);
+    check(env.port.busy === level, $sformatf("busy %b %s", env.port.busy, when));
+  endtask
+
   virtual task body();
     knobs.pulse_per_mille = 5;
+    check_busy(0, "before any accept");
     stall();
     fill_queue();
+    check_busy(1, "with the first run waiting");
 
     // runs 2 to 64, one per ECR
     for (int k = 1; k < 64; k++) begin
-      if (k % 2) begin
+      if (k % 2 == 1) begin
         strobe(STROBE_ECR);
         env.wait_cycles(2);
         strobe(STROBE_L1A, $sformatf("opens run %0d", k + 1));
@@ -473,11 +498,19 @@ class eb_test_overflow_limit extends eb_overflow_test;
     strobe(STROBE_L1A, "", 1);
     run_crossings(2);
     check_sticky(1, "after accepts were lost");
+    check_busy(1, "with 64 runs waiting");
+
+    // The flag of the next event comes from a pending bit of its own, so clearing the
+    // sticky flag first must not take it away.
+    env.write(REG_STICKY, 32'h8);
+    sticky_lost = 0;
+    check_sticky(0, "after the clear");
 
     // the next accept that is queued carries the flag and the next number
     release_stall();
     overflow_expected = 0;
     wait_stream_idle(3000);
+    check_busy(0, "once every run has left");
     strobe(STROBE_L1A, "first queued after the lost accepts");
     run_crossings(30);
     strobe(STROBE_L1A, "queued, no flag");
