@@ -1145,7 +1145,7 @@ function automatic eb_test_base create_test(string name, eb_env env);
     "efficiency_unsat": return create_target_test(name, env);
     "efficiency_sat": return create_target_test(name, env);
     "cycle_counts": return create_target_test(name, env);
-    "overflow_alternate", "overflow_ecr_wrap", "overflow_commit", "overflow_limit": return create_overflow_test(name, env);
+    "overflow_fill", "overflow_alternate", "overflow_ecr_wrap", "overflow_commit", "overflow_limit": return create_overflow_test(name, env);
     default: return null;
   endcase
 endfunction

@@ -19,7 +19,8 @@ endclass
 class eb_overflow_test extends eb_test_base;
   localparam int DESCRIPTOR_SLOTS = 16;
   localparam int QUEUE_ENTRIES = 16;
-  localparam int FILL_ACCEPTS = DESCRIPTOR_SLOTS + QUEUE_ENTRIES + 2;
+  localparam int FILL_ACCEPTS = DESCRIPTOR_SLOTS + QUEUE_ENTRIES + 4;
+  localparam bit [15:0] LOST_COUNT_REG = 16'h002C;
 
   eb_expected_event expected          [$];
   int               ecr_count;
@@ -27,6 +28,7 @@ class eb_overflow_test extends eb_test_base;
   int               accepts_sent;
   int               accepts_lost;
   bit               lost_pending;
+  bit               overflow_known;
   bit               overflow_expected;
   int               window                 = 5;
   int               pre                    = 2;
@@ -48,7 +50,7 @@ class eb_overflow_test extends eb_test_base;
     prepare();
     body();
     release_stall();
-    wait_stream_idle(3000);
+    wait_quiet(3000);
     env.wait_axil_idle();
     check_events();
     check_counters();
@@ -119,7 +121,7 @@ class eb_overflow_test extends eb_test_base;
     e.latency = latency;
     e.zs = zs;
     e.accept_lost = lost_pending;
-    e.overflow_known = overflow_expected;
+    e.overflow_known = overflow_known;
     e.overflow = overflow_expected;
     e.what = what;
     expected.push_back(e);
@@ -152,6 +154,17 @@ class eb_overflow_test extends eb_test_base;
           ));
   endtask
 
+  // Waits until no beat has moved for the given cycles, counted from now at the earliest
+  task wait_quiet(int quiet_cycles);
+    longint since = env.cycle;
+    forever begin
+      longint last = env.events.last_beat_cycle > since ? env.events.last_beat_cycle : since;
+      if (env.cycle - last >= quiet_cycles && env.events.current == null) break;
+      env.wait_cycles(15);
+      check_stop();
+    end
+  endtask
+
   task stall();
     env.sink.stalled = 1;
     eb_model_set_option(env.sb.model, OPT_STALL, 1);
@@ -163,15 +176,20 @@ class eb_overflow_test extends eb_test_base;
   endtask
 
   // Fills the descriptor slots and the queue with the stream held, and opens the first run
-  // with the last two accepts. Three crossings between accepts leave the copy engine ample
-  // time to take each one, so exactly the first 32 find room.
-  task fill_queue();
-    for (int i = 0; i < FILL_ACCEPTS; i++) begin
+  // with the last accepts. Three crossings between accepts leave the copy engine ample time
+  // to take each one. Where exactly the first overflow falls is the subject of overflow_fill,
+  // so the other tests leave it open and only count on it falling inside the fill.
+  task fill_queue(int accepts = FILL_ACCEPTS, bit exact = 0);
+    longint beats = env.sink.beat_count;
+    for (int i = 0; i < accepts; i++) begin
+      overflow_known = exact;
       overflow_expected = i >= DESCRIPTOR_SLOTS + QUEUE_ENTRIES;
       strobe(STROBE_L1A, $sformatf("fill %0d", i));
       run_crossings(3);
     end
     run_crossings(40);
+    check(env.sink.beat_count == beats, "a beat left while TREADY was held low");
+    overflow_known = 1;
     overflow_expected = 1;
   endtask
 
@@ -189,6 +207,8 @@ class eb_overflow_test extends eb_test_base;
   function void check_events();
     int count = env.events.events.size();
     int flagged = 0;
+    int flags_expected = 0;
+    int wrong = 0;
     check(count == expected.size(), $sformatf(
           "%0d events for %0d accepts sent and %0d of them lost by the rules",
           count,
@@ -231,14 +251,17 @@ class eb_overflow_test extends eb_test_base;
           flags[3] == e.test_pulse && int'(b1[55:53]) == e.window && int'(b1[52:50]) == e.pre &&
           int'(b1[47:40]) == e.latency && b1[49] == e.zs && flags[2] == e.accept_lost &&
           (!e.overflow_known || flags[0] == e.overflow);
-      if (flags[2]) flagged++;
       check(same, $sformatf(
             "event %0d in stream order (%s): expected %s, seen %s", i, e.what, want, seen));
-      if (!same) break;
+      if (!same) wrong++;
+      if (wrong == 5) break;
     end
-    foreach (expected[i]) if (expected[i].accept_lost) flagged--;
-    check(flagged == 0, $sformatf(
-          "%0d more events than expected carry the accept-lost flag", flagged));
+    foreach (env.events.events[i]) begin
+      if (env.events.events[i].beats.size() > 1 && env.events.events[i].beats[1][34]) flagged++;
+    end
+    foreach (expected[i]) if (expected[i].accept_lost) flags_expected++;
+    check(flagged == flags_expected, $sformatf(
+          "%0d events carry the accept-lost flag, %0d expected", flagged, flags_expected));
     check(eb_model_stat(env.sb.model, STAT_ACCEPTS) == longint'(accepts_sent), $sformatf(
           "the test sent %0d accepts by its own count and the model took %0d",
           accepts_sent,
@@ -266,6 +289,9 @@ class eb_overflow_test extends eb_test_base;
     env.read(REG_DATA_LOST_COUNT, value);
     check(value == data_lost, $sformatf(
           "DATA_LOST_COUNT %0d after %0d data-lost events", value, data_lost));
+    env.read(LOST_COUNT_REG, value);
+    check(value == accepts_lost, $sformatf(
+          "LOST_COUNT %0d after %0d lost accepts", value, accepts_lost));
     env.read(REG_STICKY, value);
     check(value[2] == (overflow > 0), $sformatf(
           "STICKY.overflow %0d after %0d overflow events", value[2], overflow));
@@ -275,6 +301,25 @@ class eb_overflow_test extends eb_test_base;
           sticky_lost,
           accepts_lost
           ));
+  endtask
+endclass
+
+// With the stream held from idle, the 16 descriptor slots and the 16 queue entries take
+// exactly the first 32 accepts and the 33rd overflows, again after a drain
+class eb_test_overflow_fill extends eb_overflow_test;
+  function new(eb_env env);
+    super.new(env, "overflow_fill");
+  endfunction
+
+  virtual task body();
+    knobs.pulse_per_mille = 5;
+    for (int round = 0; round < 2; round++) begin
+      stall();
+      fill_queue(DESCRIPTOR_SLOTS + QUEUE_ENTRIES + 8, 1);
+      release_stall();
+      wait_quiet(3000);
+    end
+    knobs.pulse_per_mille = 0;
   endtask
 endclass
 
@@ -414,8 +459,9 @@ class eb_test_overflow_commit extends eb_overflow_test;
 
     // queued again once the stream has drained
     release_stall();
+    overflow_known = 1;
     overflow_expected = 0;
-    wait_stream_idle(3000);
+    wait_quiet(3000);
     strobe(STROBE_L1A, "queued after the drain");
     run_crossings(30);
     strobe(STROBE_L1A, "queued after the drain, second");
@@ -508,8 +554,9 @@ class eb_test_overflow_limit extends eb_overflow_test;
 
     // the next accept that is queued carries the flag and the next number
     release_stall();
+    overflow_known = 1;
     overflow_expected = 0;
-    wait_stream_idle(3000);
+    wait_quiet(3000);
     check_busy(0, "once every run has left");
     strobe(STROBE_L1A, "first queued after the lost accepts");
     run_crossings(30);
@@ -520,11 +567,16 @@ class eb_test_overflow_limit extends eb_overflow_test;
 endclass
 
 function automatic eb_test_base create_overflow_test(string name, eb_env env);
+  eb_test_overflow_fill      fill;
   eb_test_overflow_alternate alternate;
   eb_test_overflow_ecr_wrap  ecr_wrap;
   eb_test_overflow_commit    commit;
   eb_test_overflow_limit     limit;
   case (name)
+    "overflow_fill": begin
+      fill = new(env);
+      return fill;
+    end
     "overflow_alternate": begin
       alternate = new(env);
       return alternate;
