@@ -197,6 +197,30 @@ Test cases
      - TREADY held low while accepts continue: runs, full run FIFO, lost and
        data-lost events, counters, interrupt, clears
      - FN-RO-03, FN-RO-04, IV-02
+   * - ``overflow_fill``
+     - TREADY held low from an idle stream, twice: the descriptor slots and the
+       queue take exactly 32 accepts and the 33rd overflows
+     - FN-RO-03
+   * - ``overflow_alternate``
+     - queue full, 24 test-pulse accepts from the sequencer each between
+       physics accepts (some in the cycle of the internal accept), a request
+       while the sequence runs: 49 runs, nothing lost
+     - FN-RO-03, FN-TM-03
+   * - ``overflow_ecr_wrap``
+     - an open run, then 256 ECRs (and once 256 with the accept in the cycle
+       of the last): the accept starts a run of its own with number 0
+     - FN-RO-03, IV-02
+   * - ``overflow_commit``
+     - readout settings committed and ECRs while runs wait, accepts in the
+       last cycle before and the first cycle of the commit crossing, clamped
+       settings in the header
+     - FN-RO-03, FN-RG-02
+   * - ``overflow_limit``
+     - 64 runs waiting: accepts that can join the newest run still do (also
+       after a commit of the same stamped settings), a lost test-pulse accept,
+       lost accepts after it, the pending flag after a sticky clear,
+       LOST_COUNT, and busy from the run FIFO alone
+     - FN-RO-03, FN-RO-04
    * - ``test_pulse``
      - test-pulse sequences and their internal accepts
      - FN-TM-03
