@@ -138,19 +138,18 @@ class eb_overflow_test extends eb_test_base;
   endtask
 
   task strobe_at(int crossing, int phase, int strobes, string what = "", bit lost = 0);
+    int seen_crossing;
+    int seen_phase;
     env.wait_front_end(crossing, phase);
     strobe(strobes, what, lost);
-    check(eb_model_crossing(env.sb.model) == crossing && eb_model_phase(env.sb.model) == phase,
-          $sformatf(
+    seen_crossing = eb_model_crossing(env.sb.model);
+    seen_phase = eb_model_phase(env.sb.model);
+    check(seen_crossing == crossing && seen_phase == phase, $sformatf(
           "strobe meant for crossing %0d phase %0d came in crossing %0d phase %0d",
           crossing,
           phase,
-          eb_model_crossing(
-              env.sb.model
-          ),
-          eb_model_phase(
-              env.sb.model
-          )
+          seen_crossing,
+          seen_phase
           ));
   endtask
 
