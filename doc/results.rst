@@ -461,12 +461,6 @@ Known issues
        44 cover points in ``dv/coverage/cover_points.tsv`` have no covergroup.
        ``make coverage`` reports them. Line and branch figures are not
        affected.
-   * - First overflow with the stream held
-     - With TREADY held low from an idle stream, 33 accepts are taken or
-       queued before the first one overflows (``overflow_fill``, both builds
-       and both simulators, in both rounds of the test). The specification
-       allows 32, the 16 descriptor slots and the 16 queue entries. The other
-       overflow tests do not depend on where the first overflow falls.
    * - Coverage of the large build
      - ``make coverage`` takes the small build and the unit tests only, because
        the instrumented large-build testbench did not finish compiling in 32

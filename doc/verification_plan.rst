@@ -198,8 +198,9 @@ Test cases
        data-lost events, counters, interrupt, clears
      - FN-RO-03, FN-RO-04, IV-02
    * - ``overflow_fill``
-     - TREADY held low from an idle stream, twice: the descriptor slots and the
-       queue take exactly 32 accepts and the 33rd overflows
+     - TREADY held low from an idle readout, twice: the output stage, the
+       descriptor slots and the queue take exactly 33 accepts and the 34th
+       overflows
      - FN-RO-03
    * - ``overflow_alternate``
      - queue full, 24 test-pulse accepts from the sequencer each between

@@ -71,8 +71,6 @@ TB_FILES := rtl/eb_sim.f dv/sva/eb_sva.f dv/tb/tb.f dv/model/eb_model.c
 TOP_TESTS := smoke random reset reset_points flat_top sat_edges adjacent parity_fir write_burst \
   commit_pulse bcr switch_all overflow test_pulse registers pedestal playback orbit_length
 TOP_TESTS += overflow_fill overflow_alternate overflow_ecr_wrap overflow_commit overflow_limit
-KNOWN_FAIL.overflow_fill_small := with TREADY held low from an idle stream the first overflow is the 34th accept, not the 33rd after 16 descriptor slots and 16 queue entries
-KNOWN_FAIL.overflow_fill_large := with TREADY held low from an idle stream the first overflow is the 34th accept, not the 33rd after 16 descriptor slots and 16 queue entries
 
 $(call sim_build, tb_small, tb, $(TB_FILES), -GNUM_SLICES=4)
 $(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)

@@ -1611,6 +1611,8 @@ static int64_t seq_at(const eb_model *m, int64_t cycle) {
 
 /* Readout events */
 #define QUEUE_ENTRIES 16
+#define DESCRIPTOR_SLOTS 16
+#define HELD_ITEMS (1 + DESCRIPTOR_SLOTS + QUEUE_ENTRIES)
 #define RUN_FIFO_ENTRIES 64
 #define RUN_COUNT_MAX 65535
 
@@ -1882,6 +1884,13 @@ static int check_event(eb_model *m, const uint64_t *beats, int count) {
             if (!earlier && queued_before < QUEUE_ENTRIES) {
                 mismatch(m, "event %u overflowed after only %d queued accepts with the stream held",
                          event, queued_before);
+                errors++;
+            }
+            /* no item leaves the output stage or a descriptor slot while the stream is held */
+            if (!earlier && queued_before > HELD_ITEMS) {
+                mismatch(m, "event %u overflowed only after %d queued accepts with the stream held "
+                            "(the output stage, %d descriptor slots and %d queue entries hold %d)",
+                         event, queued_before, DESCRIPTOR_SLOTS, QUEUE_ENTRIES, HELD_ITEMS);
                 errors++;
             }
             /* runs cannot leave while the stream is held, so every run of the stall still waits */

@@ -19,7 +19,9 @@ endclass
 class eb_overflow_test extends eb_test_base;
   localparam int DESCRIPTOR_SLOTS = 16;
   localparam int QUEUE_ENTRIES = 16;
-  localparam int FILL_ACCEPTS = DESCRIPTOR_SLOTS + QUEUE_ENTRIES + 4;
+  // the output stage, the descriptor slots and the queue, from an idle readout
+  localparam int HELD_ACCEPTS = 1 + DESCRIPTOR_SLOTS + QUEUE_ENTRIES;
+  localparam int FILL_ACCEPTS = HELD_ACCEPTS + 4;
   localparam bit [15:0] LOST_COUNT_REG = 16'h002C;
 
   eb_expected_event expected          [$];
@@ -174,15 +176,15 @@ class eb_overflow_test extends eb_test_base;
     eb_model_set_option(env.sb.model, OPT_STALL, 0);
   endtask
 
-  // Fills the descriptor slots and the queue with the stream held, and opens the first run
-  // with the last accepts. Three crossings between accepts leave the copy engine ample time
+  // Fills the output stage, the descriptor slots and the queue with the stream held, and
+  // opens the first run with the last accepts. Three crossings between accepts leave the copy engine ample time
   // to take each one. Where exactly the first overflow falls is the subject of overflow_fill,
   // so the other tests leave it open and only count on it falling inside the fill.
   task fill_queue(int accepts = FILL_ACCEPTS, bit exact = 0);
     longint beats = env.sink.beat_count;
     for (int i = 0; i < accepts; i++) begin
       overflow_known = exact;
-      overflow_expected = i >= DESCRIPTOR_SLOTS + QUEUE_ENTRIES;
+      overflow_expected = i >= HELD_ACCEPTS;
       strobe(STROBE_L1A, $sformatf("fill %0d", i));
       run_crossings(3);
     end
@@ -303,8 +305,9 @@ class eb_overflow_test extends eb_test_base;
   endtask
 endclass
 
-// With the stream held from idle, the 16 descriptor slots and the 16 queue entries take
-// exactly the first 32 accepts and the 33rd overflows, again after a drain
+// With the stream held from an idle readout, the output stage, the 16 descriptor slots and
+// the 16 queue entries take exactly the first 33 accepts and the 34th overflows, again after
+// a drain
 class eb_test_overflow_fill extends eb_overflow_test;
   function new(eb_env env);
     super.new(env, "overflow_fill");
@@ -314,7 +317,7 @@ class eb_test_overflow_fill extends eb_overflow_test;
     knobs.pulse_per_mille = 5;
     for (int round = 0; round < 2; round++) begin
       stall();
-      fill_queue(DESCRIPTOR_SLOTS + QUEUE_ENTRIES + 8, 1);
+      fill_queue(HELD_ACCEPTS + 8, 1);
       release_stall();
       wait_quiet(3000);
     end
