@@ -279,11 +279,22 @@ struct eb_model {
 
     int clear_offset;
     int verbose;
+    struct status_state *status;
 
     int64_t stat[16];
     char message[MESSAGE_SIZE];
     int message_length;
 };
+
+/* Status registers and busy, defined at the end of the file */
+static struct status_state *status_new(void);
+static void status_reset(eb_model *m);
+static void status_cycle(eb_model *m);
+static void status_read(eb_model *m, int kind, int index, int slice, uint64_t ar_cycle);
+static void status_command(eb_model *m, uint32_t data);
+static void status_beat(eb_model *m);
+static void status_event(eb_model *m);
+static void status_finish(eb_model *m);
 
 /* Messages */
 static void say(eb_model *m, const char *format, ...) {
@@ -528,6 +539,7 @@ static void reset_state(eb_model *m) {
     for (int b = 0; b < 5; b++) m->readout_sticky_cleared[b] = -1000000;
     m->readout_change = m->cycle;
     m->beat_count = 0;
+    status_reset(m);
 }
 
 /* Output frames */
@@ -993,6 +1005,7 @@ eb_model *eb_model_new(int num_slices) {
     m->tower_lanes = 3 * num_slices / 4;
     m->jet_lanes = num_slices / 4;
     m->ring = (crossing_t *)calloc(CROSSING_RING, sizeof(crossing_t));
+    m->status = status_new();
     m->cycle = 0;
     reset_state(m);
     m->started = 0;
@@ -1005,6 +1018,7 @@ void eb_model_free(eb_model *m) {
     free(m->accepts);
     free(m->beats);
     free(m->ring);
+    free(m->status);
     free(m);
 }
 
@@ -1140,6 +1154,7 @@ void eb_model_cycle(eb_model *m, int rst_n, int strobes, const uint32_t *lanes) 
     for (int s = 0; s < m->slices; s++) lane_word(m, s, (lanes[s / 2] >> (16 * (s % 2))) & 0xFFFF);
 
     update_outputs(m);
+    status_cycle(m);
 }
 
 int eb_model_lanes(eb_model *m, uint32_t *tower, uint32_t *jet, int *sof) {
@@ -1406,6 +1421,7 @@ int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb) {
     case R_COMMAND:
         if (bytes & 1) {
             if (data & 1) tp_arm(m);
+            status_command(m, data);
             if (data & 8) {
                 for (int g = 0; g < m->channels; g++) clear_channel_flag(m, g);
                 for (int s = 0; s < m->slices; s++) clear_lane_flag(m, s);
@@ -1538,6 +1554,7 @@ int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
     case R_PED_AVERAGE:
     case R_SPY_DATA:
         *check_mask = 0;
+        status_read(m, r.kind, r.index, r.slice, ar_cycle);
         if (r.kind == R_SPY_DATA) m->spy_addr[r.slice] = memory_address_step(m->spy_addr[r.slice]);
         break;
     case R_GLOBAL: *data = m->shadow.global[r.index]; break;
@@ -1964,9 +1981,11 @@ int eb_model_beat(eb_model *m, uint64_t data, int last, uint64_t valid_since) {
     /* the copy of an event ends before its first beat turns valid */
     if (m->beat_count == 0) m->beat_first = (int64_t)valid_since;
     m->beats[m->beat_count++] = data;
+    status_beat(m);
     if (!last) return 0;
     int64_t before = m->stat[EB_STAT_MISMATCHES];
     check_event(m, m->beats, m->beat_count);
+    status_event(m);
     m->beat_count = 0;
     return (int)(m->stat[EB_STAT_MISMATCHES] - before);
 }
@@ -1979,6 +1998,7 @@ int eb_model_finish(eb_model *m) {
     clear_message(m);
     int64_t before = m->stat[EB_STAT_MISMATCHES];
     if (m->beat_count) mismatch(m, "stream ended inside an event (%d beats)", m->beat_count);
+    status_finish(m);
     return (int)(m->stat[EB_STAT_MISMATCHES] - before);
 }
 
@@ -2044,4 +2064,952 @@ int eb_model_crossing_of(eb_model *m, int64_t seq) {
 int eb_model_valid_of(eb_model *m, int64_t seq) {
     const crossing_t *r = record_if(m, seq);
     return r ? r->sync : -1;
+}
+
+/* Status registers and busy
+ *
+ * The specification fixes what PED_VALUE, PED_AVERAGE, RATE and SPY_DATA return and when busy is
+ * set, but not the cycle in which a change shows. Reads are therefore checked once the crossings
+ * around them have been processed, against every value that an allowed timing gives, and busy
+ * is checked only where its bounds settle it. */
+
+#define PED_HISTORY 64
+#define PED_STALE 6            /* crossings before the AR crossing whose tracker state may show */
+#define RATE_HISTORY 4096
+#define RATE_LATENCY_MAX 10    /* crossings between a crossing and the gate boundary that counts it */
+#define RATE_PHASES 16
+#define RATE_COPY_LATE (15 * 11)
+#define RATE_IRREGULAR 32
+#define SPY_CAPTURES 8
+#define SPY_REACH_EARLY (-6)   /* trigger and arm reach, in cycles from the edge that sees them */
+#define SPY_REACH_LATE 15
+#define SPY_FREEZE_LATE 15
+#define BUSY_LAG 8
+#define BUSY_SETTLE_SEQ 135
+#define BUSY_UNSAMPLED (-2)    /* the last rows of the first 128 crossings are written by then */
+
+enum {
+    STATUS_PED_COMPARED,
+    STATUS_RATE_COMPARED,
+    STATUS_RATE_OPEN,
+    STATUS_SPY_COMPARED,
+    STATUS_SPY_FROZEN,
+    STATUS_BUSY_HIGH,
+    STATUS_BUSY_LOW,
+    STATUS_READS_OPEN,
+    NUM_STATUS_STATS
+};
+
+enum { PENDING_PED_VALUE, PENDING_PED_AVERAGE, PENDING_RATE, PENDING_SPY };
+
+typedef struct {
+    int kind;
+    int channel;
+    int slice;
+    uint32_t address;
+    int capture;
+    int64_t ar_cycle;
+    int64_t r_cycle;
+    int64_t ar_seq;
+    int64_t r_seq;
+    uint32_t seen;
+} pending_read_t;
+
+typedef struct {
+    int64_t seq;
+    int32_t p_before[MAX_CHANNELS];
+    int32_t a_before[MAX_CHANNELS];
+    int32_t p_after[MAX_CHANNELS];
+    int32_t a_after[MAX_CHANNELS];
+} ped_row_t;
+
+typedef struct {
+    int64_t seq;
+    int64_t orbit;
+    int gate_span;
+} irregular_t;
+
+typedef struct {
+    int source;
+    int post;
+    int64_t x_lo;
+    int count;            /* trigger crossing candidates x_lo .. x_lo + count - 1 */
+    uint32_t plausible;
+    int64_t start_lo;     /* first crossing recorded since the arm, start_lo .. start_hi */
+    int64_t start_hi;
+    int ready;
+    int64_t freeze[4];
+    uint16_t words[4][MAX_SLICES][32][16];
+} spy_capture_t;
+
+typedef struct {
+    int64_t cycle;
+    int type;             /* 0 lost, 1 queued with records, 2 queued and empty, 3 overflow */
+    int size;
+    int64_t first_valid;
+} busy_accept_t;
+
+struct status_state {
+    int check_reads;
+    int check_busy;
+
+    /* reads */
+    pending_read_t *pending;
+    int pending_count;
+    int pending_capacity;
+    int last_kind;
+    int last_channel;
+    int last_slice;
+    uint32_t last_address;
+    int64_t last_ar;
+    int64_t last_cycle;
+    int64_t stat[NUM_STATUS_STATS];
+
+    /* pedestal history */
+    ped_row_t ped[PED_HISTORY];
+    int64_t last_seq;
+
+    /* rate meter: crossing times, orbits and running hit counts */
+    int64_t rate_seq[RATE_HISTORY];
+    int64_t rate_t0[RATE_HISTORY];
+    int64_t rate_orbit[RATE_HISTORY];
+    uint8_t rate_boundary[RATE_HISTORY];
+    uint32_t rate_hits[RATE_HISTORY][MAX_CHANNELS];
+    int64_t rate_counted;
+    int previous_crossing;
+    uint32_t rate_config;
+    irregular_t irregular[RATE_IRREGULAR];
+    int irregular_count;
+    uint16_t rate_plausible[RATE_LATENCY_MAX + 1]; /* bit f: phase f of the gate grid */
+    int rate_gate;
+
+    /* spy */
+    spy_capture_t capture[SPY_CAPTURES];
+    int capture_next;
+    int current;          /* capture of the trigger since the last arm, or -1 */
+    int64_t start_lo;
+    int64_t start_hi;
+    int source;
+    int accepts_seen;
+
+    /* busy */
+    int64_t base_cycle;
+    int8_t *busy_seen;
+    int64_t busy_capacity;
+    int64_t busy_evaluated;
+    busy_accept_t *accepts;
+    int accepts_capacity;
+    int accepts_resolved;
+    int64_t *beats_all;
+    int64_t *beats_records;
+    int beats_all_count;
+    int beats_records_count;
+    int beats_capacity;
+    int64_t *event_beats;
+    int event_beat_count;
+    int event_beat_capacity;
+    int64_t t0_first_rows;
+    int64_t t0_settled;
+    uint32_t busy_config;
+    uint32_t busy_previous;
+    int64_t busy_change;
+    int64_t wrong_from;
+    int64_t wrong_to;
+    int wrong_expected;
+    int wrong_seen_x;
+    char wrong_text[160];
+    uint8_t certain[BUSY_LAG + 1];
+    uint8_t possible[BUSY_LAG + 1];
+    int64_t sweep_cycle;
+    int sweep_arrived;
+    int sweep_started;
+    int sweep_records;
+    int64_t sweep_size_arrived;
+    int64_t sweep_size_started;
+    int sweep_queued_arrived;
+    int sweep_queued_started;
+    int sweep_sent_all;
+    int sweep_sent_records;
+    int sweep_prefix;
+    int64_t *record_prefix;   /* sizes of queued events with records, summed in accept order */
+    int record_count;
+    int record_capacity;
+};
+
+static struct status_state *status_new(void) {
+    return (struct status_state *)calloc(1, sizeof(struct status_state));
+}
+
+static int64_t floor_div(int64_t a, int64_t b) {
+    return a >= 0 ? a / b : -((-a + b - 1) / b);
+}
+
+/* Crossing seq of a recent edge, from the timing ring */
+static int64_t status_seq_of(const eb_model *m, int64_t cycle) {
+    if (m->cycle - cycle >= TIMING_RING || cycle > m->cycle) return m->seq;
+    const timing_t *t = &m->timing[(uint64_t)cycle & (TIMING_RING - 1)];
+    return t->valid ? t->seq : m->seq;
+}
+
+static void grow(void **buffer, int *capacity, int needed, size_t size) {
+    if (needed <= *capacity) return;
+    int next = *capacity ? *capacity : 256;
+    while (next < needed) next *= 2;
+    *buffer = realloc(*buffer, size * (size_t)next);
+    *capacity = next;
+}
+
+/* Busy: bounds on derandomizer and queue occupancy from the accepts and the beats seen */
+static void busy_sweep_reset(struct status_state *st) {
+    st->sweep_cycle = st->base_cycle - 1;
+    st->sweep_arrived = 0;
+    st->sweep_started = 0;
+    st->sweep_size_arrived = 0;
+    st->sweep_size_started = 0;
+    st->sweep_queued_arrived = 0;
+    st->sweep_queued_started = 0;
+    st->sweep_sent_all = 0;
+    st->sweep_sent_records = 0;
+    st->sweep_prefix = 0;
+    st->sweep_records = 0;
+}
+
+static void busy_conditions(eb_model *m, int64_t t, uint32_t config, int *certain, int *possible) {
+    struct status_state *st = m->status;
+    int64_t level = config & 0xFFFF;
+    int queue = (int)((config >> 16) & 0x1F);
+    int64_t held_upper = st->sweep_size_arrived - st->sweep_sent_all;
+    int64_t held_lower = st->sweep_size_started - st->sweep_sent_records;
+    int queue_upper = st->sweep_queued_arrived - st->sweep_queued_started;
+    /* an accept with records cannot have been taken while the events before it and its own fill
+     * more than the capacity */
+    int queue_lower = st->sweep_records - st->sweep_prefix;
+    *certain = t < st->t0_first_rows || held_lower >= level || queue_lower >= queue;
+    *possible = t < st->t0_settled || held_upper >= level || queue_upper >= queue;
+}
+
+static void busy_advance(eb_model *m, int64_t t) {
+    struct status_state *st = m->status;
+    while (st->sweep_arrived < st->accepts_resolved && st->accepts[st->sweep_arrived].cycle <= t) {
+        const busy_accept_t *a = &st->accepts[st->sweep_arrived++];
+        if (a->type) st->sweep_size_arrived += a->size;
+        if (a->type == 1 || a->type == 2) st->sweep_queued_arrived++;
+        if (a->type == 1) st->sweep_records++;
+    }
+    while (st->sweep_started < st->accepts_resolved &&
+           (st->accepts[st->sweep_started].type == 0 ||
+            st->accepts[st->sweep_started].first_valid <= t)) {
+        const busy_accept_t *a = &st->accepts[st->sweep_started++];
+        if (a->type == 1) st->sweep_size_started += a->size;
+        if (a->type == 1 || a->type == 2) st->sweep_queued_started++;
+    }
+    while (st->sweep_sent_all < st->beats_all_count && st->beats_all[st->sweep_sent_all] <= t)
+        st->sweep_sent_all++;
+    while (st->sweep_sent_records < st->beats_records_count &&
+           st->beats_records[st->sweep_sent_records] <= t)
+        st->sweep_sent_records++;
+    while (st->sweep_prefix < st->sweep_records &&
+           st->record_prefix[st->sweep_prefix] <= (int64_t)m->slices * 512 + st->sweep_sent_records)
+        st->sweep_prefix++;
+}
+
+static void busy_report(eb_model *m) {
+    struct status_state *st = m->status;
+    if (st->wrong_from < 0) return;
+    mismatch(m, "busy expected %d seen %s on edges %lld to %lld (at the first: %s, BUSY_CONFIG "
+                "%08x)",
+             st->wrong_expected, st->wrong_seen_x ? "x" : st->wrong_expected ? "0" : "1",
+             (long long)st->wrong_from, (long long)st->wrong_to, st->wrong_text, st->busy_config);
+    st->wrong_from = -1;
+    st->wrong_seen_x = 0;
+}
+
+static void busy_evaluate(eb_model *m, int64_t until) {
+    struct status_state *st = m->status;
+    for (int64_t t = st->busy_evaluated + 1; t <= until; t++) {
+        int certain, possible, c2, p2;
+        int64_t offset = t - st->base_cycle;
+        busy_advance(m, t);
+        busy_conditions(m, t, st->busy_config, &certain, &possible);
+        /* a changed BUSY_CONFIG may apply anywhere in the commit hold-off */
+        if (st->busy_change >= 0 && t >= st->busy_change && t < st->busy_change + 128 + BUSY_LAG) {
+            busy_conditions(m, t, st->busy_previous, &c2, &p2);
+            certain &= c2;
+            possible |= p2;
+        }
+        memmove(st->certain, st->certain + 1, BUSY_LAG);
+        memmove(st->possible, st->possible + 1, BUSY_LAG);
+        st->certain[BUSY_LAG] = (uint8_t)certain;
+        st->possible[BUSY_LAG] = (uint8_t)possible;
+        st->busy_evaluated = t;
+        if (offset < BUSY_LAG || offset >= st->busy_capacity) continue;
+        int all_certain = 1, none_possible = 1;
+        for (int k = 0; k <= BUSY_LAG; k++) {
+            all_certain &= st->certain[k];
+            if (st->possible[k]) none_possible = 0;
+        }
+        int seen = st->busy_seen[offset];
+        int expected = all_certain ? 1 : none_possible ? 0 : -1;
+        if (seen == BUSY_UNSAMPLED || expected < 0 || seen != expected) busy_report(m);
+        if (seen == BUSY_UNSAMPLED || expected < 0) continue;
+        if (expected && t >= st->t0_settled) st->stat[STATUS_BUSY_HIGH]++;
+        if (!expected) st->stat[STATUS_BUSY_LOW]++;
+        if (seen == expected) {
+            busy_report(m);
+            continue;
+        }
+        /* one mismatch for every run of wrong edges with one expected value */
+        if (st->wrong_from >= 0 && st->wrong_expected != expected) busy_report(m);
+        if (st->wrong_from < 0) {
+            st->wrong_from = t;
+            st->wrong_expected = expected;
+            if (expected)
+                snprintf(st->wrong_text, sizeof st->wrong_text,
+                         "held and reserved beats at least %lld, accept queue at least %d",
+                         (long long)(st->sweep_size_started - st->sweep_sent_records),
+                         st->sweep_records - st->sweep_prefix);
+            else
+                snprintf(st->wrong_text, sizeof st->wrong_text,
+                         "held and reserved beats at most %lld, accept queue at most %d",
+                         (long long)(st->sweep_size_arrived - st->sweep_sent_all),
+                         st->sweep_queued_arrived - st->sweep_queued_started);
+        }
+        st->wrong_to = t;
+        st->wrong_seen_x |= seen < 0;
+    }
+}
+
+/* Every accept up to the edge before the first unresolved one is known */
+static void busy_flush(eb_model *m, int final) {
+    struct status_state *st = m->status;
+    if (!m->started || m->in_reset) return;
+    while (st->accepts_resolved < m->accept_head) {
+        const accept_t *a = &m->accepts[st->accepts_resolved];
+        if (a->status != ACC_LOST) break;
+        grow((void **)&st->accepts, &st->accepts_capacity, st->accepts_resolved + 1,
+             sizeof(busy_accept_t));
+        st->accepts[st->accepts_resolved].cycle = a->cycle;
+        st->accepts[st->accepts_resolved].type = 0;
+        st->accepts[st->accepts_resolved].size = 0;
+        st->accepts[st->accepts_resolved].first_valid = a->cycle;
+        st->accepts_resolved++;
+    }
+    int64_t until = m->cycle - 1;
+    if (st->accepts_resolved < m->accept_count) {
+        int64_t next = m->accepts[st->accepts_resolved].cycle - 1;
+        if (next < until) until = next;
+    }
+    if (final && st->accepts_resolved == m->accept_count) until = m->cycle;
+    busy_evaluate(m, until);
+}
+
+static void status_beat(eb_model *m) {
+    struct status_state *st = m->status;
+    grow((void **)&st->event_beats, &st->event_beat_capacity, st->event_beat_count + 1,
+         sizeof(int64_t));
+    st->event_beats[st->event_beat_count++] = m->cycle;
+}
+
+static void status_event(eb_model *m) {
+    struct status_state *st = m->status;
+    int count = st->event_beat_count;
+    st->event_beat_count = 0;
+    if (m->accept_head == 0 || st->accepts_resolved >= m->accept_head) return;
+    /* lost accepts before it, then the accept of this event */
+    while (st->accepts_resolved < m->accept_head) {
+        int i = st->accepts_resolved;
+        const accept_t *a = &m->accepts[i];
+        busy_accept_t *b;
+        grow((void **)&st->accepts, &st->accepts_capacity, i + 1, sizeof(busy_accept_t));
+        b = &st->accepts[i];
+        b->cycle = a->cycle;
+        b->type = 0;
+        b->size = 0;
+        b->first_valid = a->cycle;
+        if (i == m->accept_head - 1 && a->status != ACC_LOST) {
+            int flags = count > 1 ? (int)((m->beats[1] >> 32) & 0xFF) : 0;
+            b->size = count;
+            b->first_valid = m->beat_first;
+            b->type = a->status == ACC_OVERFLOW ? 3 : (flags & 0x22) ? 2 : 1;
+        }
+        st->accepts_resolved++;
+    }
+    {
+        busy_accept_t *b = &st->accepts[st->accepts_resolved - 1];
+        int records = b->type == 1;
+        int needed = st->beats_all_count + count;
+        if (needed > st->beats_capacity) {
+            int next = st->beats_capacity ? st->beats_capacity : 4096;
+            while (next < needed) next *= 2;
+            st->beats_all = (int64_t *)realloc(st->beats_all, sizeof(int64_t) * (size_t)next);
+            st->beats_records =
+                (int64_t *)realloc(st->beats_records, sizeof(int64_t) * (size_t)next);
+            st->beats_capacity = next;
+        }
+        for (int k = 0; k < count; k++) {
+            st->beats_all[st->beats_all_count++] = st->event_beats[k];
+            if (records) st->beats_records[st->beats_records_count++] = st->event_beats[k];
+        }
+        if (records) {
+            grow((void **)&st->record_prefix, &st->record_capacity, st->record_count + 1,
+                 sizeof(int64_t));
+            st->record_prefix[st->record_count] =
+                (st->record_count ? st->record_prefix[st->record_count - 1] : 0) + b->size;
+            st->record_count++;
+        }
+    }
+}
+
+/* Pedestal tracker state before and after every crossing, taken as the model processes it */
+static void pedestal_history(eb_model *m) {
+    struct status_state *st = m->status;
+    int64_t n = m->seq - 2;
+    if (n < 0) return;
+    ped_row_t *row = &st->ped[(uint64_t)n & (PED_HISTORY - 1)];
+    const ped_row_t *previous = &st->ped[(uint64_t)(n - 1) & (PED_HISTORY - 1)];
+    int have_previous = previous->seq == n - 1;
+    int load = n == m->active_from;
+    row->seq = n;
+    for (int g = 0; g < m->channels; g++) {
+        if (load && m->active.load_armed[g]) {
+            row->p_before[g] = (int32_t)(m->active.channel[g][W_PED_LOAD] & 0x3FFF);
+            row->a_before[g] = row->p_before[g] * 256;
+        } else {
+            row->p_before[g] = have_previous ? previous->p_after[g] : 0;
+            row->a_before[g] = have_previous ? previous->a_after[g] : 0;
+        }
+        row->p_after[g] = m->pedestal[g];
+        row->a_after[g] = m->average[g];
+    }
+}
+
+static int check_pedestal(eb_model *m, const pending_read_t *p) {
+    struct status_state *st = m->status;
+    int average = p->kind == PENDING_PED_AVERAGE;
+    int candidates = 0;
+    uint32_t nearest = 0;
+    for (int64_t n = p->ar_seq - PED_STALE; n <= p->r_seq; n++) {
+        uint32_t before, after;
+        if (n < 0) {
+            before = after = 0;
+        } else {
+            const ped_row_t *row = &st->ped[(uint64_t)n & (PED_HISTORY - 1)];
+            if (row->seq != n) continue;
+            before = (uint32_t)(average ? row->a_before[p->channel] : row->p_before[p->channel]);
+            after = (uint32_t)(average ? row->a_after[p->channel] : row->p_after[p->channel]);
+        }
+        candidates++;
+        nearest = after;
+        if (p->seen == before || p->seen == after) {
+            st->stat[STATUS_PED_COMPARED]++;
+            return 0;
+        }
+    }
+    if (!candidates) {
+        st->stat[STATUS_READS_OPEN]++;
+        return 0;
+    }
+    st->stat[STATUS_PED_COMPARED]++;
+    mismatch(m, "%s of channel %d (AR at %lld, crossings seq %lld to %lld) seen %08x, expected the "
+                "tracker value of one of those crossings (%08x after crossing seq %lld)",
+             average ? "PED_AVERAGE" : "PED_VALUE", p->channel, (long long)p->ar_cycle,
+             (long long)(p->ar_seq - PED_STALE), (long long)p->r_seq, p->seen, nearest,
+             (long long)p->r_seq);
+    return 1;
+}
+
+/* Rate meter */
+static void rate_irregular(eb_model *m, int64_t seq, int gate_span) {
+    struct status_state *st = m->status;
+    irregular_t *e = &st->irregular[st->irregular_count % RATE_IRREGULAR];
+    e->seq = seq;
+    e->orbit = m->orbit_count;
+    e->gate_span = gate_span;
+    st->irregular_count++;
+}
+
+static int rate_gate_of(uint32_t config) {
+    int gate = (int)((config >> 16) & 0xFFFF);
+    return gate ? gate : 1;
+}
+
+static void rate_crossing(eb_model *m) {
+    struct status_state *st = m->status;
+    int64_t n = m->seq;
+    int64_t slot = n & (RATE_HISTORY - 1);
+    const config_t *c = config_at(m, n);
+    uint32_t config = c->global[G_RATE];
+    int forced = m->crossing == 0 && n > 0 &&
+                 st->previous_crossing + 1 != orbit_length(config_at(m, n - 1));
+    st->rate_seq[slot] = n;
+    st->rate_t0[slot] = m->cycle;
+    st->rate_orbit[slot] = m->orbit_count;
+    st->rate_boundary[slot] = m->crossing == 0;
+    if (n == 0) {
+        rate_irregular(m, 0, rate_gate_of(config));
+    } else if (forced) {
+        rate_irregular(m, n, rate_gate_of(config));
+    } else if (config != st->rate_config) {
+        int before = rate_gate_of(st->rate_config), after = rate_gate_of(config);
+        rate_irregular(m, n, before > after ? before : after);
+    }
+    if (rate_gate_of(config) != st->rate_gate) {
+        for (int l = 0; l <= RATE_LATENCY_MAX; l++) st->rate_plausible[l] = 0xFFFF;
+        st->rate_gate = rate_gate_of(config);
+    }
+    st->rate_config = config;
+    st->previous_crossing = m->crossing;
+
+    /* running hit counts of every crossing whose tower ET is known */
+    while (st->rate_counted < n) {
+        int64_t k = st->rate_counted;
+        const crossing_t *r = record_if(m, k);
+        if (!r || !r->resulted) break;
+        uint32_t threshold = config_at(m, k)->global[G_RATE] & 0x3FF;
+        const uint32_t *before = st->rate_hits[(uint64_t)(k - 1) & (RATE_HISTORY - 1)];
+        uint32_t *hits = st->rate_hits[(uint64_t)k & (RATE_HISTORY - 1)];
+        for (int g = 0; g < m->channels; g++)
+            hits[g] = (k > 0 ? before[g] : 0) + (r->tower[g] >= threshold);
+        st->rate_counted = k + 1;
+    }
+}
+
+static int rate_known(const struct status_state *st, int64_t seq) {
+    return seq >= 0 && st->rate_seq[seq & (RATE_HISTORY - 1)] == seq;
+}
+
+/* Count of crossings [from, to) of channel g, or -1 when not all are known */
+static int64_t rate_count(const struct status_state *st, int64_t from, int64_t to, int g) {
+    if (from < 0) from = 0;
+    if (to <= from) return 0;
+    if (to > st->rate_counted || to - from >= RATE_HISTORY - 8) return -1;
+    uint32_t end = st->rate_hits[(uint64_t)(to - 1) & (RATE_HISTORY - 1)][g];
+    uint32_t start = from > 0 ? st->rate_hits[(uint64_t)(from - 1) & (RATE_HISTORY - 1)][g] : 0;
+    int64_t count = (int64_t)(end - start);
+    return count > 65535 ? 65535 : count;
+}
+
+static int rate_regular(const struct status_state *st, int64_t start, int64_t end) {
+    int first = st->irregular_count > RATE_IRREGULAR ? st->irregular_count - RATE_IRREGULAR : 0;
+    if (!rate_known(st, start)) return 0;
+    for (int i = first; i < st->irregular_count; i++) {
+        const irregular_t *e = &st->irregular[i % RATE_IRREGULAR];
+        if (e->seq > end) continue;
+        if (e->seq >= start - RATE_LATENCY_MAX - 1) return 0;
+        if (st->rate_orbit[start & (RATE_HISTORY - 1)] < e->orbit + e->gate_span) return 0;
+    }
+    return 1;
+}
+
+/* Values a RATE read may return under one gate latency and grid phase, -1 in values[0] when the
+ * gates around the read are not regular */
+static int rate_candidates(const struct status_state *st, const pending_read_t *p, int latency,
+                           int phase, int gate, int64_t *values) {
+    int64_t bounds[64];
+    int found = 0, copied = -1;
+    /* gate boundaries from the newest back to the start of the newest gate surely copied by AR */
+    for (int64_t s = p->r_seq + 1; s >= 0 && found < 64; s--) {
+        int64_t slot = s & (RATE_HISTORY - 1);
+        if (!rate_known(st, s)) break;
+        if (!st->rate_boundary[slot] || (st->rate_orbit[slot] % gate) != phase) continue;
+        bounds[found++] = s;
+        if (copied >= 0) break;
+        if (st->rate_t0[slot] + RATE_COPY_LATE <= p->ar_cycle) copied = found - 1;
+    }
+    if (copied < 0 || found < copied + 2) {
+        values[0] = -1;
+        return 1;
+    }
+    int n = 0;
+    for (int i = 0; i + 1 < found; i++) {
+        int64_t end = bounds[i], start = bounds[i + 1];
+        int64_t end_t0 = st->rate_t0[end & (RATE_HISTORY - 1)];
+        int64_t later_t0 = i > 0 ? st->rate_t0[bounds[i - 1] & (RATE_HISTORY - 1)] : INT64_MAX / 2;
+        if (end_t0 > p->r_cycle) continue;                   /* not copied yet */
+        if (later_t0 + RATE_COPY_LATE <= p->ar_cycle) continue; /* a later copy came first */
+        if (!rate_regular(st, start, end)) {
+            values[0] = -1;
+            return 1;
+        }
+        int64_t count = rate_count(st, start - latency, end - latency, p->channel);
+        if (count < 0) {
+            values[0] = -1;
+            return 1;
+        }
+        values[n++] = count;
+    }
+    if (n == 0) values[0] = -1;
+    return n ? n : 1;
+}
+
+static int check_rate(eb_model *m, const pending_read_t *p) {
+    struct status_state *st = m->status;
+    int gate = st->rate_gate;
+    int any_known = 0;
+    uint16_t keep[RATE_LATENCY_MAX + 1];
+    int64_t example = -1;
+    if (gate > RATE_PHASES) {
+        st->stat[STATUS_RATE_OPEN]++;
+        return 0;
+    }
+    memcpy(keep, st->rate_plausible, sizeof keep);
+    for (int l = 0; l <= RATE_LATENCY_MAX; l++) {
+        for (int f = 0; f < gate; f++) {
+            int64_t values[64];
+            if (!((st->rate_plausible[l] >> f) & 1)) continue;
+            int n = rate_candidates(st, p, l, f, gate, values);
+            if (values[0] < 0) continue;
+            any_known = 1;
+            int match = 0;
+            for (int i = 0; i < n; i++)
+                if ((int64_t)p->seen == values[i]) match = 1;
+            if (example < 0) example = values[0];
+            if (!match) keep[l] &= (uint16_t)~(1u << f);
+        }
+    }
+    if (m->verbose)
+        say(m, "note @%lld: RATE of channel %d seen %u, %s", (long long)m->cycle, p->channel,
+            p->seen, any_known ? "compared" : "left open");
+    if (!any_known) {
+        st->stat[STATUS_RATE_OPEN]++;
+        return 0;
+    }
+    st->stat[STATUS_RATE_COMPARED]++;
+    int left = 0;
+    for (int l = 0; l <= RATE_LATENCY_MAX; l++) left |= keep[l] & ((1 << gate) - 1);
+    if (!left) {
+        mismatch(m, "RATE of channel %d (AR at %lld, crossing seq %lld) seen %u, expected a count "
+                    "of a gate of %d orbits (%lld with the gate latency and phase still "
+                    "possible)",
+                 p->channel, (long long)p->ar_cycle, (long long)p->ar_seq, p->seen, gate,
+                 (long long)example);
+        return 1;
+    }
+    memcpy(st->rate_plausible, keep, sizeof keep);
+    return 0;
+}
+
+/* Spy */
+static int spy_offset(int source) {
+    return source ? 79 : 24;
+}
+
+/* Crossing whose channel-0 word the recording has written last at a cycle near the current one */
+static int64_t spy_shown(const eb_model *m, int source, int64_t cycle) {
+    const crossing_t *r = record_if(m, m->seq);
+    int64_t t0 = r ? r->t0 : m->cycle - m->phase;
+    return m->seq + floor_div(cycle - spy_offset(source) - t0, PHASES);
+}
+
+static void spy_arm(eb_model *m, int64_t start_lo, int64_t start_hi) {
+    struct status_state *st = m->status;
+    st->current = -1;
+    st->start_lo = start_lo;
+    st->start_hi = start_hi;
+}
+
+static void spy_trigger(eb_model *m, int early, int late) {
+    struct status_state *st = m->status;
+    if (st->current >= 0 || m->in_reset) return;
+    const config_t *c = config_at(m, m->seq);
+    spy_capture_t *cap = &st->capture[st->capture_next];
+    cap->source = st->source;
+    cap->post = (int)((c->global[G_SPY] >> 8) & 0xFF);
+    cap->x_lo = spy_shown(m, st->source, m->cycle + early);
+    cap->count = (int)(spy_shown(m, st->source, m->cycle + late) - cap->x_lo + 1);
+    if (cap->count > 4) cap->count = 4;
+    cap->plausible = (1u << cap->count) - 1;
+    cap->start_lo = st->start_lo;
+    cap->start_hi = st->start_hi;
+    cap->ready = 0;
+    st->current = st->capture_next;
+    st->capture_next = (st->capture_next + 1) % SPY_CAPTURES;
+    if (m->verbose)
+        say(m, "note @%lld: spy trigger at crossing seq %lld (%d candidates), post %d",
+            (long long)m->cycle, (long long)cap->x_lo, cap->count, cap->post);
+}
+
+static void spy_snapshot(eb_model *m, spy_capture_t *cap) {
+    for (int i = 0; i < cap->count; i++) {
+        int64_t newest = cap->x_lo + i + cap->post;
+        const crossing_t *last = record_if(m, newest);
+        cap->freeze[i] = (last ? last->t0 : 0) + spy_offset(cap->source) + 14;
+        for (int s = 0; s < m->slices; s++) {
+            for (int k = 0; k < 32; k++) {
+                int64_t n = newest - 31 + k;
+                const crossing_t *r = record_if(m, n);
+                for (int ch = 0; ch < 16; ch++) {
+                    uint16_t word = 0;
+                    int g = s * PHASES + ch;
+                    if (ch < 15 && r && n >= cap->start_lo)
+                        word = cap->source ? r->result[g] : r->sample[g];
+                    cap->words[i][s][k][ch] = word;
+                }
+            }
+        }
+    }
+    cap->ready = 1;
+}
+
+static void status_command(eb_model *m, uint32_t data) {
+    struct status_state *st = m->status;
+    if (data & 4)
+        spy_arm(m, spy_shown(m, st->source, m->cycle + SPY_REACH_EARLY) + 1,
+                spy_shown(m, st->source, m->cycle + SPY_REACH_LATE) + 1);
+    if (data & 2) spy_trigger(m, SPY_REACH_EARLY, SPY_REACH_LATE);
+}
+
+static int check_spy(eb_model *m, const pending_read_t *p) {
+    struct status_state *st = m->status;
+    int k = (int)((p->address >> 4) & 31), ch = (int)(p->address & 15);
+    if (p->capture < 0) {
+        st->stat[STATUS_SPY_COMPARED]++;
+        if (p->seen == 0) return 0;
+        mismatch(m, "SPY_DATA of slice %d address %03x (AR at %lld) seen %08x, expected 0 because "
+                    "the ring is not frozen (no trigger since the last arm)",
+                 p->slice, p->address, (long long)p->ar_cycle, p->seen);
+        return 1;
+    }
+    spy_capture_t *cap = &st->capture[p->capture];
+    uint32_t keep = 0;
+    int frozen_everywhere = 1;
+    uint32_t example = 0;
+    for (int i = 0; i < cap->count; i++) {
+        if (!((cap->plausible >> i) & 1)) continue;
+        int64_t n = cap->x_lo + i + cap->post - 31 + k;
+        uint16_t word = cap->words[i][p->slice][k][ch];
+        int may_be_open = p->ar_cycle < cap->freeze[i] + SPY_FREEZE_LATE;
+        int may_be_frozen = p->r_cycle > cap->freeze[i];
+        int may_be_empty = n < cap->start_hi;
+        if (may_be_open) frozen_everywhere = 0;
+        if ((may_be_frozen && p->seen == word) || ((may_be_open || may_be_empty) && p->seen == 0))
+            keep |= 1u << i;
+        if (may_be_frozen) example = word;
+    }
+    st->stat[STATUS_SPY_COMPARED]++;
+    if (frozen_everywhere) st->stat[STATUS_SPY_FROZEN]++;
+    if (!keep) {
+        mismatch(m, "SPY_DATA of slice %d crossing %d channel %d (AR at %lld, trigger crossing seq "
+                    "%lld%s, post %d, %s words) seen %08x expected %08x",
+                 p->slice, k, ch, (long long)p->ar_cycle, (long long)cap->x_lo,
+                 cap->count > 1 ? " or later" : "", cap->post, cap->source ? "result" : "sample",
+                 p->seen, example);
+        return 1;
+    }
+    cap->plausible = keep;
+    return 0;
+}
+
+/* Reads */
+static void status_read(eb_model *m, int kind, int index, int slice, uint64_t ar_cycle) {
+    struct status_state *st = m->status;
+    st->last_cycle = m->cycle;
+    st->last_ar = (int64_t)ar_cycle;
+    st->last_channel = index;
+    st->last_slice = slice;
+    st->last_address = m->spy_addr[slice];
+    st->last_kind = kind == R_PED_VALUE     ? PENDING_PED_VALUE
+                    : kind == R_PED_AVERAGE ? PENDING_PED_AVERAGE
+                    : kind == R_RATE        ? PENDING_RATE
+                                            : PENDING_SPY;
+}
+
+static int pending_ready(const eb_model *m, const pending_read_t *p) {
+    const struct status_state *st = m->status;
+    switch (p->kind) {
+    case PENDING_PED_VALUE:
+    case PENDING_PED_AVERAGE: return m->seq >= p->r_seq + 2;
+    case PENDING_RATE: return m->seq >= p->r_seq + RATE_LATENCY_MAX + 8;
+    default: return p->capture < 0 || st->capture[p->capture].ready;
+    }
+}
+
+static void check_pending(eb_model *m, const pending_read_t *p) {
+    switch (p->kind) {
+    case PENDING_PED_VALUE:
+    case PENDING_PED_AVERAGE: check_pedestal(m, p); break;
+    case PENDING_RATE: check_rate(m, p); break;
+    default: check_spy(m, p); break;
+    }
+}
+
+void eb_model_read_value(eb_model *m, uint32_t seen) {
+    struct status_state *st = m->status;
+    clear_message(m);
+    if (!st->check_reads || st->last_cycle != m->cycle || m->in_reset) return;
+    st->last_cycle = -1;
+    grow((void **)&st->pending, &st->pending_capacity, st->pending_count + 1,
+         sizeof(pending_read_t));
+    pending_read_t *p = &st->pending[st->pending_count];
+    p->kind = st->last_kind;
+    p->channel = st->last_channel;
+    p->slice = st->last_slice;
+    p->address = st->last_address;
+    p->capture = -1;
+    p->ar_cycle = st->last_ar;
+    p->r_cycle = m->cycle;
+    p->ar_seq = status_seq_of(m, st->last_ar);
+    p->r_seq = m->seq;
+    p->seen = seen;
+    if (p->kind == PENDING_SPY && st->current >= 0) {
+        const spy_capture_t *cap = &st->capture[st->current];
+        /* the ring cannot freeze before the last crossing of the earliest candidate is written */
+        if (spy_shown(m, cap->source, m->cycle) < cap->x_lo + cap->post) {
+            st->stat[STATUS_SPY_COMPARED]++;
+            if (seen != 0) {
+                mismatch(m, "SPY_DATA of slice %d address %03x (AR at %lld) seen %08x, expected 0 "
+                            "because the ring is still recording after the trigger",
+                         p->slice, p->address, (long long)p->ar_cycle, seen);
+            }
+            return;
+        }
+        p->capture = st->current;
+    }
+    if (pending_ready(m, p)) {
+        check_pending(m, p);
+        return;
+    }
+    st->pending_count++;
+}
+
+static void resolve_pending(eb_model *m, int all) {
+    struct status_state *st = m->status;
+    int kept = 0;
+    for (int i = 0; i < st->pending_count; i++) {
+        pending_read_t *p = &st->pending[i];
+        if (pending_ready(m, p))
+            check_pending(m, p);
+        else if (all)
+            st->stat[STATUS_READS_OPEN]++;
+        else
+            st->pending[kept++] = *p;
+    }
+    st->pending_count = kept;
+}
+
+/* Per edge */
+static void status_cycle(eb_model *m) {
+    struct status_state *st = m->status;
+    if (!m->started || m->in_reset) return;
+    if (st->base_cycle == 0) {
+        st->base_cycle = m->cycle;
+        st->busy_evaluated = m->cycle - 1;
+        busy_sweep_reset(st);
+    }
+    if (m->seq != st->last_seq) {
+        st->last_seq = m->seq;
+        pedestal_history(m);
+        rate_crossing(m);
+        if (m->seq == 128) st->t0_first_rows = m->cycle;
+        if (m->seq == BUSY_SETTLE_SEQ) st->t0_settled = m->cycle;
+        /* a commit that changes the source arms the spy at its boundary */
+        int source = (int)(m->active.global[G_SPY] & 1);
+        if (m->seq == m->active_from && source != st->source) {
+            st->source = source;
+            spy_arm(m, m->seq, m->seq);
+        }
+        uint32_t busy = m->active.global[G_BUSY];
+        if (busy != st->busy_config) {
+            st->busy_previous = st->busy_config;
+            st->busy_config = busy;
+            st->busy_change = m->cycle;
+        }
+    }
+    /* spy triggers by accepts and test pulses */
+    {
+        uint32_t spy = config_at(m, m->seq)->global[G_SPY];
+        if (m->accept_count > st->accepts_seen && ((spy >> 1) & 1))
+            spy_trigger(m, SPY_REACH_EARLY, SPY_REACH_LATE);
+        st->accepts_seen = m->accept_count;
+        if (m->tp_fire_cycle == m->cycle && ((spy >> 2) & 1)) spy_trigger(m, 0, 0);
+    }
+    for (int i = 0; i < SPY_CAPTURES; i++) {
+        spy_capture_t *cap = &st->capture[i];
+        if (cap->count && !cap->ready && m->seq >= cap->x_lo + cap->count - 1 + cap->post + 6)
+            spy_snapshot(m, cap);
+    }
+    resolve_pending(m, 0);
+    busy_flush(m, 0);
+}
+
+static void status_reset(eb_model *m) {
+    struct status_state *st = m->status;
+    if (!st) return;
+    /* the accepts are gone by now, so busy is checked up to the last edge already evaluated */
+    if (st->base_cycle) {
+        resolve_pending(m, 1);
+        busy_report(m);
+    }
+    st->pending_count = 0;
+    st->last_cycle = -1;
+    for (int i = 0; i < PED_HISTORY; i++) st->ped[i].seq = -1;
+    st->last_seq = -1;
+    for (int i = 0; i < RATE_HISTORY; i++) st->rate_seq[i] = -1;
+    st->rate_counted = 0;
+    st->previous_crossing = 0;
+    st->rate_config = 1 | (1u << 16);
+    st->irregular_count = 0;
+    st->rate_gate = 1;
+    for (int l = 0; l <= RATE_LATENCY_MAX; l++) st->rate_plausible[l] = 0xFFFF;
+    for (int i = 0; i < SPY_CAPTURES; i++) st->capture[i].count = 0;
+    st->current = -1;
+    st->start_lo = st->start_hi = 0;
+    st->source = 0;
+    st->accepts_seen = 0;
+    st->base_cycle = 0;
+    st->accepts_resolved = 0;
+    st->beats_all_count = 0;
+    st->beats_records_count = 0;
+    st->event_beat_count = 0;
+    st->record_count = 0;
+    st->t0_first_rows = INT64_MAX;
+    st->t0_settled = INT64_MAX;
+    st->busy_config = (uint32_t)(m->slices * 512 * 3 / 4) | (12u << 16);
+    st->busy_previous = st->busy_config;
+    st->busy_change = -1;
+    st->wrong_from = -1;
+    memset(st->certain, 0, sizeof st->certain);
+    memset(st->possible, 1, sizeof st->possible);
+    if (st->busy_capacity) memset(st->busy_seen, BUSY_UNSAMPLED, (size_t)st->busy_capacity);
+}
+
+void eb_model_busy_seen(eb_model *m, int busy) {
+    struct status_state *st = m->status;
+    if (!st->check_busy || !m->started || m->in_reset || !st->base_cycle) return;
+    int64_t offset = m->cycle - st->base_cycle;
+    if (offset >= st->busy_capacity) {
+        int64_t next = st->busy_capacity ? st->busy_capacity : 65536;
+        while (next <= offset) next *= 2;
+        st->busy_seen = (int8_t *)realloc(st->busy_seen, (size_t)next);
+        memset(st->busy_seen + st->busy_capacity, BUSY_UNSAMPLED,
+               (size_t)(next - st->busy_capacity));
+        st->busy_capacity = next;
+    }
+    st->busy_seen[offset] = (int8_t)(busy == 0 ? 0 : busy == 1 ? 1 : -1);
+}
+
+static void status_finish(eb_model *m) {
+    struct status_state *st = m->status;
+    resolve_pending(m, 1);
+    busy_flush(m, 1);
+    busy_report(m);
+    if (st->stat[STATUS_RATE_COMPARED]) {
+        char text[256];
+        int n = 0;
+        text[0] = 0;
+        for (int l = 0; l <= RATE_LATENCY_MAX && n < 200; l++)
+            if (st->rate_plausible[l] & ((1 << st->rate_gate) - 1))
+                n += snprintf(text + n, sizeof text - (size_t)n, " %d", l);
+        say(m, "note: rate gates fit a latency of%s crossings", text);
+    }
+}
+
+int64_t eb_model_status_stat(eb_model *m, int which) {
+    if (which < 0 || which >= NUM_STATUS_STATS) return 0;
+    return m->status->stat[which];
+}
+
+void eb_model_status_enable(eb_model *m, int reads, int busy) {
+    m->status->check_reads = reads;
+    m->status->check_busy = busy;
 }

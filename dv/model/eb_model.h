@@ -128,6 +128,25 @@ int eb_model_result(eb_model *m, int64_t seq, int channel);
 int eb_model_crossing_of(eb_model *m, int64_t seq);
 int eb_model_valid_of(eb_model *m, int64_t seq);
 
+/* Status registers and busy, checked once eb_model_status_enable turns them on.
+ * eb_model_read_value gives the data of the read just reported by eb_model_read. PED_VALUE,
+ * PED_AVERAGE, RATE and SPY_DATA are checked from it once the crossings around the read are
+ * known, so a mismatch may come with a later call. eb_model_busy_seen gives busy as sampled on
+ * the current edge (0, 1, or -1 for an unknown value). */
+void eb_model_status_enable(eb_model *m, int reads, int busy);
+void eb_model_read_value(eb_model *m, uint32_t seen);
+void eb_model_busy_seen(eb_model *m, int busy);
+
+#define EB_STATUS_PED_COMPARED 0
+#define EB_STATUS_RATE_COMPARED 1
+#define EB_STATUS_RATE_OPEN 2    /* RATE reads whose gates the model cannot settle */
+#define EB_STATUS_SPY_COMPARED 3
+#define EB_STATUS_SPY_FROZEN 4   /* SPY_DATA reads certain to see a frozen ring */
+#define EB_STATUS_BUSY_HIGH 5    /* edges where busy must be high by the queue or level rule */
+#define EB_STATUS_BUSY_LOW 6     /* edges where busy must be low */
+#define EB_STATUS_READS_OPEN 7   /* reads never checked (cut by a reset or the end) */
+int64_t eb_model_status_stat(eb_model *m, int which);
+
 /* Stand-alone pieces shared with the crosscheck script */
 /* Five-tap filter over d[0..n-1] with zero history: sum[i] is the exact sum
  * for y[i-2] (window ending at d[i]) and y[i] the dropped and clipped value. */
