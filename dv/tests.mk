@@ -70,6 +70,7 @@ $(PULSE_TABLES): dv/scripts/pulses.py
 TB_FILES := rtl/eb_sim.f dv/sva/eb_sva.f dv/tb/tb.f dv/model/eb_model.c
 TOP_TESTS := smoke random reset reset_points flat_top sat_edges adjacent parity_fir write_burst \
   commit_pulse bcr switch_all overflow test_pulse registers pedestal playback orbit_length
+TOP_TESTS += rate_meter
 
 $(call sim_build, tb_small, tb, $(TB_FILES), -GNUM_SLICES=4)
 $(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)

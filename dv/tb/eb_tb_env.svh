@@ -118,6 +118,7 @@ class eb_env;
             $sformatf(
             "busy in reset or the first 128 crossings (crossing seq %0d)", eb_model_seq(sb.model)),
             "1", $sformatf("%b", port.busy));
+      eb_model_busy_seen(sb.model, port.busy === 1'b1 ? 1 : port.busy === 1'b0 ? 0 : -1);
     end
     frames.sample();
     axil.sample(cycle, !port.rst_n);

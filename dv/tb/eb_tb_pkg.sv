@@ -165,6 +165,7 @@ package eb_tb_pkg;
   endfunction
 
   `include "eb_tb_knobs.svh"
+  `include "eb_tb_status.svh"
   `include "eb_tb_frontend.svh"
   `include "eb_tb_scoreboard.svh"
   `include "eb_tb_coverage.svh"
@@ -172,5 +173,6 @@ package eb_tb_pkg;
   `include "eb_tb_env.svh"
   `include "eb_tb_tests.svh"
   `include "eb_tb_targets.svh"
+  `include "eb_tb_tests_status.svh"
 
 endpackage

@@ -67,6 +67,10 @@ class eb_scoreboard;
     else if (response == 0 && ((seen ^ expected) & mask) != 0)
       error($sformatf("AXI read of 0x%04x (AR at %0d)", addr, ar_cycle), $sformatf(
             "%08x (checked bits %08x)", expected, mask), $sformatf("%08x", seen));
+    if (response == 0) begin
+      eb_model_read_value(model, seen);
+      drain();
+    end
   endfunction
 
   function void beat(bit [63:0] data, bit last, longint valid_since);

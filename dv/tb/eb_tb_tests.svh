@@ -277,7 +277,8 @@ endclass
 
 // Random traffic with backpressure, parity errors, lane loss, ECRs and a reset in mid-traffic
 class eb_test_random extends eb_test_base;
-  eb_traffic traffic = new;
+  eb_traffic      traffic = new;
+  eb_status_reads status;
 
   function new(eb_env env);
     super.new(env, "random");
@@ -320,6 +321,7 @@ class eb_test_random extends eb_test_base;
     knobs.axil_stagger = 1;
     program_globals();
     program_channels();
+    if (status != null) status.program_busy();
     commit();
     synchronize();
     wait_lock();
@@ -330,6 +332,9 @@ class eb_test_random extends eb_test_base;
     int reset_at = crossings / 2 + $urandom_range(0, crossings / 4);
     bit reset_done = 0;
     traffic.apply(knobs);
+    status = new(this);
+    status.program_busy();
+    commit();
     $display(
         "traffic: orbit %0d crossings, TREADY %0d%%, accepts every %0d crossings (minimum %0d), ECR %0d per mille, pulses %0d per mille (%0d saturated), parity errors %0d per million",
         traffic.orbit_length, traffic.tready_per_cent, traffic.accept_mean, traffic.accept_min,
@@ -352,6 +357,7 @@ class eb_test_random extends eb_test_base;
         end
         default: ;
       endcase
+      status.step();
       if (!reset_done && done >= reset_at) begin
         reset_in_traffic();
         reset_done = 1;
@@ -361,6 +367,7 @@ class eb_test_random extends eb_test_base;
     knobs.parity_per_million = 0;
     knobs.pulse_per_mille = 0;
     run_crossings(10);
+    status.require(1, 1, 0, 1);
   endtask
 endclass
 
@@ -893,6 +900,8 @@ endclass
 
 // Pedestal tracker on empty crossings, pedestal loads, software mask and coarse delays
 class eb_test_pedestal extends eb_test_base;
+  eb_status_reads status;
+
   function new(eb_env env);
     super.new(env, "pedestal");
     min_events = 4;
@@ -920,6 +929,11 @@ class eb_test_pedestal extends eb_test_base;
       if (g % 4 == 1)
         void'(env.axil.post_write(channel_address(g, WORD_PED_LOAD), 32'(90 + g % 30)));
     end
+    // result words in the spy, and a busy level that events on their way out reach
+    status = new(this);
+    status.spy_post = 5;
+    void'(env.axil.post_write(REG_SPY_CONFIG, 32'h0501));
+    status.program_busy();
     t = env.axil.post_write(REG_VETO, 32'd1);
     while (!t.done) env.wait_cycles(1);
     commit();
@@ -929,7 +943,9 @@ class eb_test_pedestal extends eb_test_base;
       accept();
       env.read(channel_address(4 * i + 1, WORD_PED_VALUE), value);
       env.read(channel_address(4 * i + 1, WORD_CH_STATUS), value);
+      status.read_pedestals(6);
     end
+    status.spy_capture(24);
     // drop the software mask and the delays again at one boundary
     for (int g = 0; g < 15 * knobs.num_slices; g++)
       t = env.axil.post_write(channel_address(g, WORD_ALIGN), 32'd0);
@@ -939,6 +955,7 @@ class eb_test_pedestal extends eb_test_base;
     accept();
     knobs.pulse_per_mille = 0;
     run_crossings(10);
+    status.require(1, 1, 0, 1);
   endtask
 endclass
 
@@ -1145,6 +1162,7 @@ function automatic eb_test_base create_test(string name, eb_env env);
     "efficiency_unsat": return create_target_test(name, env);
     "efficiency_sat": return create_target_test(name, env);
     "cycle_counts": return create_target_test(name, env);
+    "rate_meter": return create_status_test(name, env);
     default: return null;
   endcase
 endfunction
