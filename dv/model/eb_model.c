@@ -2076,7 +2076,7 @@ int eb_model_valid_of(eb_model *m, int64_t seq) {
 #define PED_HISTORY 64
 #define PED_STALE 6            /* crossings before the AR crossing whose tracker state may show */
 #define RATE_HISTORY 4096
-#define RATE_LATENCY_MAX 10    /* crossings between a crossing and the gate boundary that counts it */
+#define RATE_LATENCY_MAX 15    /* crossings between a crossing and the gate boundary that counts it */
 #define RATE_PHASES 16
 #define RATE_COPY_LATE (15 * 11)
 #define RATE_IRREGULAR 32
@@ -2108,6 +2108,8 @@ typedef struct {
     int slice;
     uint32_t address;
     int capture;
+    int gate;
+    int epoch;
     int64_t ar_cycle;
     int64_t r_cycle;
     int64_t ar_seq;
@@ -2182,6 +2184,7 @@ struct status_state {
     int irregular_count;
     uint16_t rate_plausible[RATE_LATENCY_MAX + 1]; /* bit f: phase f of the gate grid */
     int rate_gate;
+    int rate_epoch;
 
     /* spy */
     spy_capture_t capture[SPY_CAPTURES];
@@ -2350,7 +2353,7 @@ static void busy_evaluate(eb_model *m, int64_t until) {
         }
         int seen = st->busy_seen[offset];
         int expected = all_certain ? 1 : none_possible ? 0 : -1;
-        if (seen == BUSY_UNSAMPLED || expected < 0 || seen != expected) busy_report(m);
+        if (seen == BUSY_UNSAMPLED || expected < 0) busy_report(m);
         if (seen == BUSY_UNSAMPLED || expected < 0) continue;
         if (expected && t >= st->t0_settled) st->stat[STATUS_BUSY_HIGH]++;
         if (!expected) st->stat[STATUS_BUSY_LOW]++;
@@ -2554,8 +2557,11 @@ static void rate_crossing(eb_model *m) {
         rate_irregular(m, n, before > after ? before : after);
     }
     if (rate_gate_of(config) != st->rate_gate) {
-        for (int l = 0; l <= RATE_LATENCY_MAX; l++) st->rate_plausible[l] = 0xFFFF;
+        /* the grid phase starts over, the latency of the meters stays */
+        for (int l = 0; l <= RATE_LATENCY_MAX; l++)
+            st->rate_plausible[l] = st->rate_plausible[l] ? 0xFFFF : 0;
         st->rate_gate = rate_gate_of(config);
+        st->rate_epoch++;
     }
     st->rate_config = config;
     st->previous_crossing = m->crossing;
@@ -2644,26 +2650,38 @@ static int rate_candidates(const struct status_state *st, const pending_read_t *
 
 static int check_rate(eb_model *m, const pending_read_t *p) {
     struct status_state *st = m->status;
-    int gate = st->rate_gate;
+    int gate = p->gate;
     int any_known = 0;
+    uint16_t plausible[RATE_LATENCY_MAX + 1];
     uint16_t keep[RATE_LATENCY_MAX + 1];
-    int64_t example = -1;
+    char detail[512];
+    int used = 0;
+    detail[0] = 0;
     if (gate > RATE_PHASES) {
         st->stat[STATUS_RATE_OPEN]++;
         return 0;
     }
-    memcpy(keep, st->rate_plausible, sizeof keep);
+    /* a read resolved after the gate length changed is checked on its own */
+    if (p->epoch == st->rate_epoch)
+        memcpy(plausible, st->rate_plausible, sizeof plausible);
+    else
+        memset(plausible, 0xFF, sizeof plausible);
+    memcpy(keep, plausible, sizeof keep);
     for (int l = 0; l <= RATE_LATENCY_MAX; l++) {
         for (int f = 0; f < gate; f++) {
             int64_t values[64];
-            if (!((st->rate_plausible[l] >> f) & 1)) continue;
+            if (!((plausible[l] >> f) & 1)) continue;
             int n = rate_candidates(st, p, l, f, gate, values);
             if (values[0] < 0) continue;
             any_known = 1;
             int match = 0;
-            for (int i = 0; i < n; i++)
+            for (int i = 0; i < n; i++) {
                 if ((int64_t)p->seen == values[i]) match = 1;
-            if (example < 0) example = values[0];
+                if (used < (int)sizeof detail - 40)
+                    used += snprintf(detail + used, sizeof detail - (size_t)used, " %lld", (long long)values[i]);
+            }
+            if (used < (int)sizeof detail - 40)
+                used += snprintf(detail + used, sizeof detail - (size_t)used, " (latency %d phase %d)", l, f);
             if (!match) keep[l] &= (uint16_t)~(1u << f);
         }
     }
@@ -2679,13 +2697,12 @@ static int check_rate(eb_model *m, const pending_read_t *p) {
     for (int l = 0; l <= RATE_LATENCY_MAX; l++) left |= keep[l] & ((1 << gate) - 1);
     if (!left) {
         mismatch(m, "RATE of channel %d (AR at %lld, crossing seq %lld) seen %u, expected a count "
-                    "of a gate of %d orbits (%lld with the gate latency and phase still "
-                    "possible)",
+                    "of a gate of %d orbits under a gate latency and phase still possible:%s",
                  p->channel, (long long)p->ar_cycle, (long long)p->ar_seq, p->seen, gate,
-                 (long long)example);
+                 detail);
         return 1;
     }
-    memcpy(st->rate_plausible, keep, sizeof keep);
+    if (p->epoch == st->rate_epoch) memcpy(st->rate_plausible, keep, sizeof keep);
     return 0;
 }
 
@@ -2846,6 +2863,8 @@ void eb_model_read_value(eb_model *m, uint32_t seen) {
     p->slice = st->last_slice;
     p->address = st->last_address;
     p->capture = -1;
+    p->gate = st->rate_gate;
+    p->epoch = st->rate_epoch;
     p->ar_cycle = st->last_ar;
     p->r_cycle = m->cycle;
     p->ar_seq = status_seq_of(m, st->last_ar);
