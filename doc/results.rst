@@ -443,10 +443,22 @@ Known issues
      - Ready, valid, ``irq`` and the output lanes are gated by ``rst_n`` so that
        no transfer is taken in the first reset cycle. This gives port-to-port
        paths from ``rst_n``, which set the worst slack of the large build.
-   * - Not checked at the top level
-     - PED_VALUE, PED_AVERAGE, RATE and SPY_DATA reads, and busy after the first
-       128 crossings, are not compared with the model in the top-level tests.
-       The pedestal, rate meter and spy are checked in their unit tests.
+   * - Busy does not follow the level rule
+     - ``random_busy`` and ``pedestal_busy`` fail on both builds. With one event
+       on its way out, busy drops when about 43 beats of it are still held,
+       whatever the level (13, 28, 39 and 91 were seen), so it is low while more
+       than the level is held, and on the large build high while less than a
+       level of 91 is held. On the large build after the reset in mid-run, busy
+       stayed low for 13,500 cycles while events of 363 beats streamed out at a
+       level of 48.
+   * - Status timing left open
+     - The interface does not give the cycle at which a tracker update, a gate
+       copy, a spy trigger or a busy condition shows, so the model accepts a
+       window (see the verification plan, Status reads and busy). Not compared
+       at the top level: RATE saturation at 65535 (a gate of 65,536 crossings),
+       the first gate after reset and gates next to a RATE_CONFIG commit, spy
+       arm and trigger in one write, and busy in the hold-off of a BUSY_CONFIG
+       commit.
    * - Readout rate at small windows
      - Without zero suppression, windows of 1 and 2 samples send 0.5 and 0.75
        beats per cycle, because the record stage makes one record per cycle.

@@ -155,7 +155,8 @@ Test cases
    * - ``random``
      - constrained-random pulses, settings, skews, parity errors, lane loss,
        ECRs, flag clears, accepts and TREADY, and a reset with an AXI access and
-       an accept in the first cycle after it
+       an accept in the first cycle after it; PED_VALUE and PED_AVERAGE reads,
+       and SPY_DATA reads of sample rings frozen by ``COMMAND.spy``
      - all FN, FN-RS-01
    * - ``reset``
      - resets at random points in traffic
@@ -204,8 +205,20 @@ Test cases
      - register map, reset values, access types, clamping
      - FN-RG-01
    * - ``pedestal``
-     - pedestal tracker through the block
+     - pedestal tracker through the block, with PED_VALUE and PED_AVERAGE reads
+       of every fourth channel each orbit and SPY_DATA reads of result rings
      - FN-PD-01
+   * - ``random_busy``, ``pedestal_busy``
+     - the ``random`` and ``pedestal`` runs again (``+STATUS_BUSY=1``), with
+       busy compared on every edge after the first 128 crossings where the
+       level and queue rules settle it; the busy level is drawn below half an
+       event so that it switches while each event streams out
+     - FN-RO-05
+   * - ``rate_meter``
+     - rate meters at thresholds 0, 1, 300 and 1023 with gates of 1, 2, 1 (as 0)
+       and 3 orbits, every channel's RATE read in every orbit once whole gates
+       have passed since the commit
+     - FN-RG-01
    * - ``playback``
      - playback memory loaded over AXI4-Lite and committed
      - FN-AL-03
@@ -237,7 +250,49 @@ Test cases
 
 The skew sweep with the collision assertion (R4) and the bunch-pattern cases
 (R3) run in the ``align`` and ``timing`` unit tests, and the top-level tests
-draw random skews. The spy memory is tested in the ``spy`` unit test only.
+draw random skews. Arm and trigger in one write and the accept and test-pulse
+triggers of the spy are tested in the ``spy`` unit test only.
+
+Status reads and busy
+~~~~~~~~~~~~~~~~~~~~~
+
+The interface fixes what PED_VALUE, PED_AVERAGE, RATE, SPY_DATA and busy show
+but not the cycle in which a change becomes visible, so the model checks each
+of them against every value that an allowed timing gives. It does so once the
+crossings around the access have been processed, so a mismatch is printed a
+few crossings after the read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Accepted by the model
+   * - PED_VALUE, PED_AVERAGE
+     - ``p`` or ``a`` before or after the update of any crossing from 6
+       crossings before the AR handshake to the crossing of the R handshake
+   * - RATE
+     - the count of a gate of whole orbits, with one latency of 0 to 15
+       crossings between a crossing and the boundary that closes its gate, and
+       one phase of the gate grid after each change of gate length; the latency
+       and phase are narrowed by every read and must fit all of them. A gate is
+       copied between its boundary and 11 crossings later. Gates that start
+       within the longer of the old and new gate length after a RATE_CONFIG
+       commit, a forced crossing 0 or a reset are not compared
+   * - SPY_DATA
+     - a trigger by command or accept marks the crossing shown 6 cycles before
+       to 15 cycles after the edge that sees it (``tp_fire`` marks exactly the
+       crossing of the interface example); 0 while the ring may still be
+       recording
+   * - busy
+     - high where the held and reserved beats are surely at least the level or
+       the queue surely holds at least the queue setting, low where neither can
+       hold, each for 9 edges running (busy may lag its conditions by 8 edges);
+       a new BUSY_CONFIG may apply anywhere in the commit hold-off
+
+The held beats are bounded from the stream: an event counts as reserved from
+its first valid beat at the latest and from its accept at the earliest, and an
+accept with records cannot have left the queue while the events before it and
+its own would overfill the derandomizer.
 
 Formal proofs (``make formal``) cover IV-01 on ``eb_decide``, IV-02 on
 ``eb_accept_queue`` with a four-deep queue, and IV-03 on ``eb_frame`` with four

@@ -77,6 +77,15 @@ $(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)
 $(foreach test,$(TOP_TESTS),$(call sim_test, $(test)_small, tb_small, +TEST=$(test) +SEED=1 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
 $(foreach test,$(TOP_TESTS),$(call sim_test, $(test)_large, tb_large, +TEST=$(test) +SEED=2 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
 
+# busy against the BUSY_CONFIG level and queue rules, on the stimulus of the random and pedestal tests
+BUSY_TESTS := random pedestal
+$(foreach test,$(BUSY_TESTS),$(call sim_test, $(test)_busy_small, tb_small, +TEST=$(test) +SEED=1 +STATUS_BUSY=1 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
+$(foreach test,$(BUSY_TESTS),$(call sim_test, $(test)_busy_large, tb_large, +TEST=$(test) +SEED=2 +STATUS_BUSY=1 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
+KNOWN_FAIL.random_busy_small := busy drops while more than BUSY_CONFIG.level beats are still held
+KNOWN_FAIL.random_busy_large := busy drops while more than BUSY_CONFIG.level beats are held, and stays high below the level
+KNOWN_FAIL.pedestal_busy_small := busy drops while more than BUSY_CONFIG.level beats are still held
+KNOWN_FAIL.pedestal_busy_large := busy drops while more than BUSY_CONFIG.level beats are still held
+
 # the model's filter and CRC against scipy.signal.lfilter and binascii.crc_hqx
 TESTS += crosscheck
 $(BUILD)/test/crosscheck/result: dv/scripts/crosscheck.py dv/model/eb_model.c FORCE

@@ -8,12 +8,16 @@ class eb_status_reads;
   int          busy_level;
   int          busy_queue;
   int          steps;
+  int          busy_rules  = 0;
 
+  // Busy is compared with +STATUS_BUSY=1 only, so that a test runs once for its status reads and
+  // once more, on the same stimulus, for busy.
   function new(eb_test_base test);
     this.test = test;
     env = test.env;
     knobs = test.knobs;
-    eb_model_status_enable(env.sb.model, 1, 1);
+    void'($value$plusargs("STATUS_BUSY=%d", busy_rules));
+    eb_model_status_enable(env.sb.model, 1, busy_rules);
   endfunction
 
   // pedestal reads now and then, and a spy capture every sixth step
@@ -73,7 +77,7 @@ class eb_status_reads;
     if (spy && stat(STATUS_SPY_FROZEN) == 0)
       test.fail("no SPY_DATA read of a frozen ring compared");
     if (rate && stat(STATUS_RATE_COMPARED) == 0) test.fail("no RATE read compared");
-    if (busy && (stat(STATUS_BUSY_HIGH) == 0 || stat(STATUS_BUSY_LOW) == 0))
+    if (busy && busy_rules && (stat(STATUS_BUSY_HIGH) == 0 || stat(STATUS_BUSY_LOW) == 0))
       test.fail("busy not compared both high and low after the first 128 crossings");
   endtask
 endclass

@@ -95,6 +95,7 @@ the latency is identical for every channel in crossings but not in cycles
 (95 to 115, fixed per channel); `eb_readout` does not route, so `make pnr`
 fails; an accept arriving exactly 256 ECRs after an open overflow run joins it
 under the wrong event number (a failing formal check, kept); the whole block is
-laid out only unit by unit; several status reads are not compared at the top
-level; the later units have no mutant rows yet; the top-level covergroups do
+laid out only unit by unit; busy does not follow the BUSY_CONFIG level rule
+(`random_busy_*` and `pedestal_busy_*` fail as known issues); the later units
+have no mutant rows yet; the top-level covergroups do
 not yet measure the plan's cover points.
