@@ -445,12 +445,10 @@ Known issues
        paths from ``rst_n``, which set the worst slack of the large build.
    * - Busy does not follow the level rule
      - ``random_busy`` and ``pedestal_busy`` fail on both builds. With one event
-       on its way out, busy drops when about 43 beats of it are still held,
-       whatever the level (13, 28, 39 and 91 were seen), so it is low while more
-       than the level is held, and on the large build high while less than a
-       level of 91 is held. On the large build after the reset in mid-run, busy
-       stayed low for 13,500 cycles while events of 363 beats streamed out at a
-       level of 48.
+       on its way out, busy drops when about 43 to 50 beats of it are still
+       held, whatever the level (13, 28, 39 and 91 were seen). At the lower
+       levels busy is therefore low while more than the level is held, and at a
+       level of 91 it stays high while fewer than 91 beats are held.
    * - Status timing left open
      - The interface does not give the cycle at which a tracker update, a gate
        copy, a spy trigger or a busy condition shows, so the model accepts a

@@ -82,7 +82,7 @@ BUSY_TESTS := random pedestal
 $(foreach test,$(BUSY_TESTS),$(call sim_test, $(test)_busy_small, tb_small, +TEST=$(test) +SEED=1 +STATUS_BUSY=1 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
 $(foreach test,$(BUSY_TESTS),$(call sim_test, $(test)_busy_large, tb_large, +TEST=$(test) +SEED=2 +STATUS_BUSY=1 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
 KNOWN_FAIL.random_busy_small := busy drops while more than BUSY_CONFIG.level beats are still held
-KNOWN_FAIL.random_busy_large := busy drops while more than BUSY_CONFIG.level beats are held, and stays high below the level
+KNOWN_FAIL.random_busy_large := busy stays high while fewer than BUSY_CONFIG.level beats are held
 KNOWN_FAIL.pedestal_busy_small := busy drops while more than BUSY_CONFIG.level beats are still held
 KNOWN_FAIL.pedestal_busy_large := busy drops while more than BUSY_CONFIG.level beats are still held
 

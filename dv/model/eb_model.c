@@ -2086,7 +2086,8 @@ int eb_model_valid_of(eb_model *m, int64_t seq) {
 #define SPY_FREEZE_LATE 15
 #define BUSY_LAG 8
 #define BUSY_SETTLE_SEQ 135
-#define BUSY_UNSAMPLED (-2)    /* the last rows of the first 128 crossings are written by then */
+#define BUSY_UNSAMPLED (-2)
+#define BUSY_CONFIGS 16    /* the last rows of the first 128 crossings are written by then */
 
 enum {
     STATUS_PED_COMPARED,
@@ -2213,9 +2214,11 @@ struct status_state {
     int event_beat_capacity;
     int64_t t0_first_rows;
     int64_t t0_settled;
-    uint32_t busy_config;
-    uint32_t busy_previous;
-    int64_t busy_change;
+    uint32_t busy_config;              /* active now */
+    uint32_t busy_configs[BUSY_CONFIGS]; /* each one active from its commit on */
+    int64_t busy_changes[BUSY_CONFIGS];
+    int busy_config_count;
+    uint32_t wrong_config;
     int64_t wrong_from;
     int64_t wrong_to;
     int wrong_expected;
@@ -2322,7 +2325,7 @@ static void busy_report(eb_model *m) {
     mismatch(m, "busy expected %d seen %s on edges %lld to %lld (at the first: %s, BUSY_CONFIG "
                 "%08x)",
              st->wrong_expected, st->wrong_seen_x ? "x" : st->wrong_expected ? "0" : "1",
-             (long long)st->wrong_from, (long long)st->wrong_to, st->wrong_text, st->busy_config);
+             (long long)st->wrong_from, (long long)st->wrong_to, st->wrong_text, st->wrong_config);
     st->wrong_from = -1;
     st->wrong_seen_x = 0;
 }
@@ -2333,10 +2336,16 @@ static void busy_evaluate(eb_model *m, int64_t until) {
         int certain, possible, c2, p2;
         int64_t offset = t - st->base_cycle;
         busy_advance(m, t);
-        busy_conditions(m, t, st->busy_config, &certain, &possible);
-        /* a changed BUSY_CONFIG may apply anywhere in the commit hold-off */
-        if (st->busy_change >= 0 && t >= st->busy_change && t < st->busy_change + 128 + BUSY_LAG) {
-            busy_conditions(m, t, st->busy_previous, &c2, &p2);
+        /* the settings of edge t, evaluated late; a changed BUSY_CONFIG may apply anywhere in
+         * the commit hold-off, so there both settings count */
+        int k = st->busy_config_count - 1;
+        while (k > 0 && k > st->busy_config_count - BUSY_CONFIGS &&
+               st->busy_changes[k % BUSY_CONFIGS] > t)
+            k--;
+        uint32_t config = st->busy_configs[k % BUSY_CONFIGS];
+        busy_conditions(m, t, config, &certain, &possible);
+        if (k > 0 && t < st->busy_changes[k % BUSY_CONFIGS] + 128 + BUSY_LAG) {
+            busy_conditions(m, t, st->busy_configs[(k - 1) % BUSY_CONFIGS], &c2, &p2);
             certain &= c2;
             possible |= p2;
         }
@@ -2366,6 +2375,7 @@ static void busy_evaluate(eb_model *m, int64_t until) {
         if (st->wrong_from < 0) {
             st->wrong_from = t;
             st->wrong_expected = expected;
+            st->wrong_config = config;
             if (expected)
                 snprintf(st->wrong_text, sizeof st->wrong_text,
                          "held and reserved beats at least %lld, accept queue at least %d",
@@ -2678,10 +2688,12 @@ static int check_rate(eb_model *m, const pending_read_t *p) {
             for (int i = 0; i < n; i++) {
                 if ((int64_t)p->seen == values[i]) match = 1;
                 if (used < (int)sizeof detail - 40)
-                    used += snprintf(detail + used, sizeof detail - (size_t)used, " %lld", (long long)values[i]);
+                    used += snprintf(detail + used, sizeof detail - (size_t)used, " %lld",
+                                     (long long)values[i]);
             }
             if (used < (int)sizeof detail - 40)
-                used += snprintf(detail + used, sizeof detail - (size_t)used, " (latency %d phase %d)", l, f);
+                used += snprintf(detail + used, sizeof detail - (size_t)used,
+                                 " (latency %d phase %d)", l, f);
             if (!match) keep[l] &= (uint16_t)~(1u << f);
         }
     }
@@ -2929,9 +2941,10 @@ static void status_cycle(eb_model *m) {
         }
         uint32_t busy = m->active.global[G_BUSY];
         if (busy != st->busy_config) {
-            st->busy_previous = st->busy_config;
             st->busy_config = busy;
-            st->busy_change = m->cycle;
+            st->busy_configs[st->busy_config_count % BUSY_CONFIGS] = busy;
+            st->busy_changes[st->busy_config_count % BUSY_CONFIGS] = m->cycle;
+            st->busy_config_count++;
         }
     }
     /* spy triggers by accepts and test pulses */
@@ -2984,8 +2997,9 @@ static void status_reset(eb_model *m) {
     st->t0_first_rows = INT64_MAX;
     st->t0_settled = INT64_MAX;
     st->busy_config = (uint32_t)(m->slices * 512 * 3 / 4) | (12u << 16);
-    st->busy_previous = st->busy_config;
-    st->busy_change = -1;
+    st->busy_configs[0] = st->busy_config;
+    st->busy_changes[0] = -1;
+    st->busy_config_count = 1;
     st->wrong_from = -1;
     memset(st->certain, 0, sizeof st->certain);
     memset(st->possible, 1, sizeof st->possible);
