@@ -206,7 +206,7 @@ Test cases
      - FN-RG-01
    * - ``pedestal``
      - pedestal tracker through the block, with PED_VALUE and PED_AVERAGE reads
-       of every fourth channel each orbit and SPY_DATA reads of result rings
+       of random channels in every orbit and SPY_DATA reads of result rings
      - FN-PD-01
    * - ``random_busy``, ``pedestal_busy``
      - the ``random`` and ``pedestal`` runs again (``+STATUS_BUSY=1``), with
