@@ -836,6 +836,20 @@ valid hold until ``m_axis_tready`` is high. ``busy`` is high when any holds:
 * the accept queue holds at least ``BUSY_CONFIG.queue`` entries,
 * the run FIFO holds at least one run.
 
+The derandomizer fill is counted in its own words, 8 beats a word in the small
+build and 16 in the large, not in beats still to leave the port. When the copy
+engine takes an accept with records it reserves ``W + 1`` words for every group
+of two slices (four in the large build), whether or not zero suppression later
+drops records. Empty events reserve nothing. The output stage frees the
+``W + 1`` words of a group when it has loaded them into one of its two record
+buffers, so the group being sent and the next one can be out of the count while
+their beats still wait for the port. For example, an event with window 5 in the
+small build counts 96 beats when taken, 48 once its first group is loaded and
+0 once its second is, while most of its 93 beats are still to be sent.
+
+``busy`` follows a change of these conditions within 8 cycles. A committed
+BUSY_CONFIG applies from ``T0(B)`` of the commit crossing ``B``.
+
 ``busy`` is advisory. Accepts that arrive while it is high are handled like any
 other.
 
