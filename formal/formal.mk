@@ -12,6 +12,12 @@ FORMAL_CHECKS := \
   eb_accept_queue.order_no_reuse \
   eb_accept_queue.ecr_wrap \
   eb_accept_queue.cover \
+  eb_readout_front.prove \
+  eb_readout_front.cover \
+  eb_event_out.prove \
+  eb_event_out.cover \
+  eb_readout.stream \
+  eb_readout.bmc \
   eb_frame.prove \
   eb_frame.cover
 
@@ -19,6 +25,9 @@ formal.eb_accept_queue.ecr_wrap.depth := 280
 formal.eb_decide.cover.depth := 24
 formal.eb_accept_queue.cover.depth := 24
 formal.eb_frame.cover.depth := 80
+formal.eb_readout_front.cover.depth := 30
+formal.eb_event_out.cover.depth := 40
+formal.eb_readout.bmc.depth := 18
 
 # The order proof takes about 5 minutes of CPU, longer on a loaded machine.
 formal.eb_accept_queue.order_no_reuse.timeout := 900
