@@ -1,3 +1,9 @@
+# IV-02, back half, on eb_event_out with NUM_SLICES = 2 and read data free.
+# prove: every descriptor pushed leaves, in push order, as its count of
+# events, each with the descriptor's first number plus its place, ECR count,
+# crossing and settings in both header beats and the trailer; no trailer
+# without an event taken; stream held until TREADY; room is lost only by a
+# push. Unbounded, k-induction of depth 1. cover: bounded, depth 20.
 [tasks]
 prove
 cover
@@ -6,7 +12,7 @@ cover
 prove: mode prove
 prove: depth 1
 cover: mode cover
-cover: depth 40
+cover: depth 20
 
 [engines]
 smtbmc bitwuzla

@@ -64,15 +64,19 @@ module eb_event_out_formal #(
   logic                  event_sent;
   logic                  data_lost;
 
-  // What the copy engine guarantees of a descriptor, proved in eb_readout_front
+  // What the copy engine guarantees of its pushes, proved in
+  // eb_readout_front_formal. We assume it of the pushes before the current
+  // cycle only, so that the two proofs do not lean on each other in the
+  // same cycle. The derandomizer grants only requested reads.
+  logic push_fit_reg;
+
+  always_ff @(posedge clk) begin
+    push_fit_reg <= !rst_n || !desc_push || (desc_space && desc_count != '0 && (desc_overflow || desc_count == COUNT_W'(1)) &&
+        !(desc_overflow && desc_data_lost) && (!desc_overflow || desc_crossing == '0));
+  end
+
   always_comb begin
-    if (desc_push) begin
-      assume (desc_space);
-      assume (desc_count != '0);
-      assume (desc_overflow || desc_count == COUNT_W'(1));
-      assume (!(desc_overflow && desc_data_lost));
-      assume (!desc_overflow || desc_crossing == '0);
-    end
+    if (started) assume (push_fit_reg);
     assume (!rd_grant || rd_req);
   end
 
@@ -292,6 +296,11 @@ module eb_event_out_formal #(
     end
   end
 
+  // Room in the descriptor FIFO is lost only by a push, and reset empties it.
+  logic space_held_reg;
+
+  always_ff @(posedge clk) space_held_reg <= !rst_n || (desc_space && !desc_push);
+
   // previous cycle of the stream
   logic held_reg;
   logic [`EB_AXIS_W-1:0] held_data_reg;
@@ -311,6 +320,7 @@ module eb_event_out_formal #(
       a_trailer : assert (!(watched_beat && m_axis_tlast) || trailer_ok(stamp_reg, m_axis_tdata));
       a_no_extra_event : assert (!trailer_out || taken_reg != '0);
       a_trailer_after_headers : assert (!trailer_out || beat_reg == 2'd2);
+      a_space_held : assert (!space_held_reg || desc_space);
 
       // stream rules
       a_tvalid_held : assert (!held_reg || m_axis_tvalid);

@@ -1,3 +1,11 @@
+# IV-02, front half, on eb_accept_queue and eb_copy_engine with
+# QUEUE_DEPTH = 4 and RUN_DEPTH = 4.
+# prove: every admitted accept reaches exactly one descriptor, in accept
+# order, with its own event number, ECR count and settings, a run's
+# descriptor counts exactly the accepts that joined it, and every push finds
+# room and is well formed. Unbounded, k-induction of depth 1, on traces where
+# the ECR count never comes back to that of the open overflow run.
+# cover: bounded, depth 30.
 [tasks]
 prove
 cover

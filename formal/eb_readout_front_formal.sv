@@ -91,7 +91,7 @@ module eb_readout_front_formal #(
   always_ff @(posedge clk) space_held_reg <= !rst_n || (desc_space && !desc_push);
 
   always_comb begin
-    if (started && space_held_reg) assume (desc_space);
+    if (started && rst_n && space_held_reg) assume (desc_space);
   end
 
   // accept queue and copy engine, wired as in eb_readout

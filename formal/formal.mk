@@ -26,7 +26,7 @@ formal.eb_decide.cover.depth := 24
 formal.eb_accept_queue.cover.depth := 24
 formal.eb_frame.cover.depth := 80
 formal.eb_readout_front.cover.depth := 30
-formal.eb_event_out.cover.depth := 40
+formal.eb_event_out.cover.depth := 20
 formal.eb_readout.bmc.depth := 18
 
 # The order proof takes about 5 minutes of CPU, longer on a loaded machine.
