@@ -3,8 +3,7 @@
 # prove: every admitted accept reaches exactly one descriptor, in accept
 # order, with its own event number, ECR count and settings, a run's
 # descriptor counts exactly the accepts that joined it, and every push finds
-# room and is well formed. Unbounded, k-induction of depth 1, on traces where
-# the ECR count never comes back to that of the open overflow run.
+# room and is well formed. Unbounded, k-induction of depth 1.
 # cover: bounded, depth 30.
 [tasks]
 prove
@@ -20,7 +19,7 @@ cover: depth 30
 smtbmc bitwuzla
 
 [script]
-read_slang -D EB_FORMAL_NO_ECR_RETURN -I . eb_accept_queue.v eb_copy_engine.v eb_readout_front_formal.sv --top eb_readout_front_formal
+read_slang -I . eb_accept_queue.v eb_copy_engine.v eb_readout_front_formal.sv --top eb_readout_front_formal
 prep -top eb_readout_front_formal
 
 [files]

@@ -480,8 +480,6 @@ module eb_readout_front_formal #(
   logic [RUN_PTR_W-1:0] newest_ptr;
   logic [ECR_W-1:0] newest_ecr;
   logic [EVENT_W-1:0] newest_next_event;
-  logic [EVENT_W-1:0] next_event;
-  logic [ECR_W-1:0] next_ecr;
   logic [ECR_W+1+2*`EB_WINDOW_W+`EB_RO_LATENCY_W:0] newest_key;
 
   assign newest_open = u_accept_queue.last_is_run_reg && u_accept_queue.run_fill_reg != '0;
@@ -489,8 +487,6 @@ module eb_readout_front_formal #(
   assign newest_ecr = u_accept_queue.run_ecr_mem[newest_ptr];
   assign newest_next_event = u_accept_queue.run_event_mem[newest_ptr] +
       EVENT_W'(u_accept_queue.run_count_mem[newest_ptr]);
-  assign next_event = u_accept_queue.acc_valid_reg ? u_accept_queue.acc_event_reg : event_count_reg;
-  assign next_ecr = u_accept_queue.acc_valid_reg ? u_accept_queue.acc_ecr_reg : ecr_count_reg;
   assign newest_key = {
     newest_ecr,
     u_accept_queue.run_test_pulse_mem[newest_ptr],
@@ -528,30 +524,15 @@ module eb_readout_front_formal #(
           u_accept_queue.run_rd_ptr_reg + RUN_PTR_W'(u_accept_queue.run_fill_reg) &&
           u_accept_queue.order_wr_ptr_reg == u_accept_queue.order_rd_ptr_reg +
           ORDER_PTR_W'(u_accept_queue.order_count_reg));
-      h_numbering :
-      assert (!u_accept_queue.acc_valid_reg || (u_accept_queue.acc_ecr_reg == ecr_count_reg &&
-          event_count_reg == u_accept_queue.acc_event_reg + 1'b1));
       h_newest :
       assert (!newest_open || (newest_ptr == RUN_PTR_W'(u_accept_queue.run_wr_ptr_reg - 1'b1) &&
           u_accept_queue.order_is_run_mem[ORDER_PTR_W'(u_accept_queue.order_wr_ptr_reg - 1'b1)] &&
           u_accept_queue.newest_count_reg == u_accept_queue.run_count_mem[newest_ptr] &&
-          u_accept_queue.newest_key_reg == newest_key));
+          u_accept_queue.newest_key_reg == newest_key &&
+          u_accept_queue.newest_next_event_reg == newest_next_event));
       h_newest_closed :
       assert (!u_accept_queue.last_is_run_reg || u_accept_queue.run_fill_reg != '0 || order_count == '0);
-`ifndef EB_FORMAL_RUN_NUMBER_CHECK
-      h_newest_next : assert (!newest_open || next_ecr != newest_ecr || next_event == newest_next_event);
-`endif
     end
-  end
-`endif
-
-  // An accept 256 ECRs after an open overflow run has that run's ECR count
-  // again, and a run that does not check the event number counts it under
-  // a number that is not its own. EB_FORMAL_NO_ECR_RETURN keeps the proof
-  // to traces without that return.
-`ifdef EB_FORMAL_NO_ECR_RETURN
-  always_comb begin
-    if (started && newest_open) assume (!(ecr_strobe && acc_ecr == newest_ecr));
   end
 `endif
 
