@@ -4,8 +4,8 @@
 # in accept order; unbounded, k-induction of depth 4, on traces where no
 # accept number comes back while an accept with it waits and the ECR count
 # never comes back to that of the open overflow run.
-# ecr_wrap: bounded, depth 280, drives that return of the ECR count and fails
-# (known issue). cover: bounded, depth 24.
+# ecr_wrap: bounded, depth 280, drives that return of the ECR count, after
+# which the accept must start a run of its own. cover: bounded, depth 24.
 [tasks]
 bounds
 order_no_reuse

@@ -6,28 +6,28 @@ module eb_event_out_formal #(
     parameter int SLICES_PER_WORD = 2,
     parameter int DERAND_ADDR_W   = 7
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             desc_push,
-    input logic                             desc_overflow,
-    input logic                             desc_data_lost,
-    input logic [          `EB_EVENT_W-1:0] desc_event,
-    input logic [      `EB_ECR_COUNT_W-1:0] desc_ecr,
-    input logic [       `EB_CROSSING_W-1:0] desc_crossing,
-    input logic [          `EB_INDEX_W-1:0] desc_central,
-    input logic                             desc_test_pulse,
-    input logic [         `EB_WINDOW_W-1:0] desc_window,
-    input logic [         `EB_WINDOW_W-1:0] desc_pre,
-    input logic [     `EB_RO_LATENCY_W-1:0] desc_latency,
-    input logic                             desc_zs,
-    input logic                             desc_accept_lost,
-    input logic [      `EB_RUN_COUNT_W-1:0] desc_count,
-    input logic [        DERAND_ADDR_W-1:0] desc_base,
-    input logic                             rd_grant,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           desc_push,
+    input logic                           desc_overflow,
+    input logic                           desc_data_lost,
+    input logic [        `EB_EVENT_W-1:0] desc_event,
+    input logic [    `EB_ECR_COUNT_W-1:0] desc_ecr,
+    input logic [     `EB_CROSSING_W-1:0] desc_crossing,
+    input logic [        `EB_INDEX_W-1:0] desc_central,
+    input logic                           desc_test_pulse,
+    input logic [       `EB_WINDOW_W-1:0] desc_window,
+    input logic [       `EB_WINDOW_W-1:0] desc_pre,
+    input logic [   `EB_RO_LATENCY_W-1:0] desc_latency,
+    input logic                           desc_zs,
+    input logic                           desc_accept_lost,
+    input logic [    `EB_RUN_COUNT_W-1:0] desc_count,
+    input logic [      DERAND_ADDR_W-1:0] desc_base,
+    input logic                           rd_grant,
     input logic [SLICES_PER_WORD*256-1:0] rd_data,
-    input logic                             m_axis_tready,
-    input logic                             pick,
-    input logic [      `EB_RUN_COUNT_W-1:0] pick_offset
+    input logic                           m_axis_tready,
+    input logic                           pick,
+    input logic [    `EB_RUN_COUNT_W-1:0] pick_offset
 );
 
   localparam int EVENT_W = `EB_EVENT_W;
@@ -53,22 +53,22 @@ module eb_event_out_formal #(
     if (!started) assume (!rst_n);
   end
 
-  logic                  desc_space;
-  logic                  rd_req;
+  logic                     desc_space;
+  logic                     rd_req;
   logic [DERAND_ADDR_W-1:0] rd_addr;
-  logic                  release_valid;
-  logic [           3:0] release_words;
-  logic [`EB_AXIS_W-1:0] m_axis_tdata;
-  logic                  m_axis_tvalid;
-  logic                  m_axis_tlast;
-  logic                  event_sent;
-  logic                  data_lost;
+  logic                     release_valid;
+  logic [              3:0] release_words;
+  logic [   `EB_AXIS_W-1:0] m_axis_tdata;
+  logic                     m_axis_tvalid;
+  logic                     m_axis_tlast;
+  logic                     event_sent;
+  logic                     data_lost;
 
   // What the copy engine guarantees of its pushes, proved in
   // eb_readout_front_formal. We assume it of the pushes before the current
   // cycle only, so that the two proofs do not lean on each other in the
   // same cycle. The derandomizer grants only requested reads.
-  logic push_fit_reg;
+  logic                     push_fit_reg;
 
   always_ff @(posedge clk) begin
     push_fit_reg <= !rst_n || !desc_push || (desc_space && desc_count != '0 && (desc_overflow || desc_count == COUNT_W'(1)) &&
@@ -214,7 +214,7 @@ module eb_event_out_formal #(
   logic [TALLY_W-1:0] current_events;
   stamp_t current;
 
-  assign out_state  = u_event_out.state_reg;
+  assign out_state = u_event_out.state_reg;
   assign out_active = out_state != O_IDLE;
   assign current_events = out_active ? TALLY_W'(u_event_out.cur_remaining_reg) : '0;
   assign current = '{
@@ -266,10 +266,10 @@ module eb_event_out_formal #(
       following_reg <= 1'b0;
     end else begin
       if (watch_start) begin
-        waiting_reg    <= 1'b1;
+        waiting_reg <= 1'b1;
         desc_ahead_reg <= (DESC_PTR_W + 1)'(u_event_out.desc_fill_reg) - (DESC_PTR_W + 1)'(desc_pop);
-        offset_reg     <= TALLY_W'(pick_offset);
-        stamp_reg      <= '{
+        offset_reg <= TALLY_W'(pick_offset);
+        stamp_reg <= '{
             event_number: desc_event + EVENT_W'(pick_offset),
             ecr: desc_ecr,
             crossing: desc_crossing,
@@ -315,8 +315,10 @@ module eb_event_out_formal #(
   always_comb begin
     if (started && rst_n) begin
       // IV-02
-      a_header0 : assert (!(watched_beat && beat_reg == 2'd0) || header0_ok(stamp_reg, m_axis_tdata));
-      a_header1 : assert (!(watched_beat && beat_reg == 2'd1) || header1_ok(stamp_reg, m_axis_tdata));
+      a_header0 :
+      assert (!(watched_beat && beat_reg == 2'd0) || header0_ok(stamp_reg, m_axis_tdata));
+      a_header1 :
+      assert (!(watched_beat && beat_reg == 2'd1) || header1_ok(stamp_reg, m_axis_tdata));
       a_trailer : assert (!(watched_beat && m_axis_tlast) || trailer_ok(stamp_reg, m_axis_tdata));
       a_no_extra_event : assert (!trailer_out || taken_reg != '0);
       a_trailer_after_headers : assert (!trailer_out || beat_reg == 2'd2);
@@ -324,7 +326,8 @@ module eb_event_out_formal #(
 
       // stream rules
       a_tvalid_held : assert (!held_reg || m_axis_tvalid);
-      a_tdata_held : assert (!held_reg || (m_axis_tdata == held_data_reg && m_axis_tlast == held_last_reg));
+      a_tdata_held :
+      assert (!held_reg || (m_axis_tdata == held_data_reg && m_axis_tlast == held_last_reg));
     end
   end
 
@@ -332,15 +335,33 @@ module eb_event_out_formal #(
   stamp_t waiting_desc;
 
   assign waiting_desc = '{
-          event_number: u_event_out.desc_event_mem[DESC_PTR_W'(u_event_out.desc_rd_ptr_reg + desc_ahead_reg)],
-          ecr: u_event_out.desc_ecr_mem[DESC_PTR_W'(u_event_out.desc_rd_ptr_reg + desc_ahead_reg)],
-          crossing: u_event_out.desc_crossing_mem[DESC_PTR_W'(u_event_out.desc_rd_ptr_reg + desc_ahead_reg)],
-          test_pulse: u_event_out.desc_test_pulse_mem[DESC_PTR_W'(u_event_out.desc_rd_ptr_reg + desc_ahead_reg)],
-          window: u_event_out.desc_window_mem[DESC_PTR_W'(u_event_out.desc_rd_ptr_reg + desc_ahead_reg)],
-          pre: u_event_out.desc_pre_mem[DESC_PTR_W'(u_event_out.desc_rd_ptr_reg + desc_ahead_reg)],
-          latency: u_event_out.desc_latency_mem[DESC_PTR_W'(u_event_out.desc_rd_ptr_reg + desc_ahead_reg)],
-          zs: u_event_out.desc_zs_mem[DESC_PTR_W'(u_event_out.desc_rd_ptr_reg + desc_ahead_reg)],
-          run: u_event_out.desc_overflow_mem[DESC_PTR_W'(u_event_out.desc_rd_ptr_reg + desc_ahead_reg)]
+          event_number:
+          u_event_out.desc_event_mem[
+          DESC_PTR_W'(u_event_out.desc_rd_ptr_reg+desc_ahead_reg)
+          ],
+          ecr: u_event_out.desc_ecr_mem[DESC_PTR_W'(u_event_out.desc_rd_ptr_reg+desc_ahead_reg)],
+          crossing:
+          u_event_out.desc_crossing_mem[
+          DESC_PTR_W'(u_event_out.desc_rd_ptr_reg+desc_ahead_reg)
+          ],
+          test_pulse:
+          u_event_out.desc_test_pulse_mem[
+          DESC_PTR_W'(u_event_out.desc_rd_ptr_reg+desc_ahead_reg)
+          ],
+          window:
+          u_event_out.desc_window_mem[
+          DESC_PTR_W'(u_event_out.desc_rd_ptr_reg+desc_ahead_reg)
+          ],
+          pre: u_event_out.desc_pre_mem[DESC_PTR_W'(u_event_out.desc_rd_ptr_reg+desc_ahead_reg)],
+          latency:
+          u_event_out.desc_latency_mem[
+          DESC_PTR_W'(u_event_out.desc_rd_ptr_reg+desc_ahead_reg)
+          ],
+          zs: u_event_out.desc_zs_mem[DESC_PTR_W'(u_event_out.desc_rd_ptr_reg+desc_ahead_reg)],
+          run:
+          u_event_out.desc_overflow_mem[
+          DESC_PTR_W'(u_event_out.desc_rd_ptr_reg+desc_ahead_reg)
+          ]
       };
 
   logic [COUNT_W-1:0] waiting_count;
@@ -358,7 +379,8 @@ module eb_event_out_formal #(
     for (int item = 0; item < DESC_DEPTH; item++) begin
       if (item < int'(u_event_out.desc_fill_reg)) begin
         if (u_event_out.desc_count_mem[slot] == '0) descs_ok = 1'b0;
-        if (!u_event_out.desc_overflow_mem[slot] && u_event_out.desc_count_mem[slot] != COUNT_W'(1)) descs_ok = 1'b0;
+        if (!u_event_out.desc_overflow_mem[slot] && u_event_out.desc_count_mem[slot] != COUNT_W'(1))
+          descs_ok = 1'b0;
         if (u_event_out.desc_overflow_mem[slot] &&
             (u_event_out.desc_data_lost_mem[slot] || u_event_out.desc_crossing_mem[slot] != '0))
           descs_ok = 1'b0;
@@ -392,11 +414,15 @@ module eb_event_out_formal #(
       h_one_watch : assert (!(waiting_reg && following_reg));
       h_waiting :
       assert (!waiting_reg || (desc_ahead_reg < (DESC_PTR_W + 1)'(u_event_out.desc_fill_reg) &&
-          offset_reg < TALLY_W'(waiting_count) && holds(waiting_desc, offset_reg, stamp_reg)));
+          offset_reg < TALLY_W'(waiting_count) && holds(
+          waiting_desc, offset_reg, stamp_reg
+      )));
       h_following : assert (!following_reg || ahead_reg < taken_reg);
       h_buffer : assert (buffer_ok);
       h_following_current :
-      assert (!(following_reg && ahead_reg >= TALLY_W'(buffered_events)) || holds(current, cur_offset, stamp_reg));
+      assert (!(following_reg && ahead_reg >= TALLY_W'(buffered_events)) || holds(
+          current, cur_offset, stamp_reg
+      ));
     end
   end
 `endif
@@ -404,7 +430,8 @@ module eb_event_out_formal #(
   // reachability
   always_comb begin
     if (started && rst_n) begin
-      c_watched_run_trailer : cover (watched_beat && m_axis_tlast && stamp_reg.run && offset_reg == TALLY_W'(2));
+      c_watched_run_trailer :
+      cover (watched_beat && m_axis_tlast && stamp_reg.run && offset_reg == TALLY_W'(2));
       c_watched_trailer : cover (watched_beat && m_axis_tlast && !stamp_reg.run);
       c_full_descs : cover (u_event_out.desc_fill_reg == 5'(DESC_DEPTH));
       c_two_trailers_buffered : cover (buffered_events == 3'd2);

@@ -185,12 +185,12 @@ module eb_readout_formal #(
   // admitted. We follow it by the number of events still ahead of it, so
   // its event is the first trailer after that many others, whatever numbers
   // the counters have wrapped to.
-  logic [TALLY_W-1:0] in_flight_reg;
-  logic               watching_reg;
-  logic [TALLY_W-1:0] ahead_reg;
-  stamp_t             stamp_reg;
-  logic               watch_start;
-  logic               watched_beat;
+  logic   [TALLY_W-1:0] in_flight_reg;
+  logic                 watching_reg;
+  logic   [TALLY_W-1:0] ahead_reg;
+  stamp_t               stamp_reg;
+  logic                 watch_start;
+  logic                 watched_beat;
 
   assign watch_start  = admitted && pick && !watching_reg;
   assign watched_beat = watching_reg && ahead_reg == '0 && transfer;
@@ -228,8 +228,10 @@ module eb_readout_formal #(
     if (started && rst_n) begin
       // IV-02
 `ifndef EB_FORMAL_STREAM_ONLY
-      a_header0 : assert (!(watched_beat && beat_reg == 2'd0) || header0_ok(stamp_reg, m_axis_tdata));
-      a_header1 : assert (!(watched_beat && beat_reg == 2'd1) || header1_ok(stamp_reg, m_axis_tdata));
+      a_header0 :
+      assert (!(watched_beat && beat_reg == 2'd0) || header0_ok(stamp_reg, m_axis_tdata));
+      a_header1 :
+      assert (!(watched_beat && beat_reg == 2'd1) || header1_ok(stamp_reg, m_axis_tdata));
       a_trailer : assert (!(watched_beat && m_axis_tlast) || trailer_ok(stamp_reg, m_axis_tdata));
       a_no_extra_event : assert (!trailer_out || in_flight_reg != '0);
       a_in_flight_bound : assert (in_flight_reg <= TALLY_W'(IN_FLIGHT_MAX));
@@ -238,7 +240,8 @@ module eb_readout_formal #(
 
       // stream rules
       a_tvalid_held : assert (!held_reg || m_axis_tvalid);
-      a_tdata_held : assert (!held_reg || (m_axis_tdata == held_data_reg && m_axis_tlast == held_last_reg));
+      a_tdata_held :
+      assert (!held_reg || (m_axis_tdata == held_data_reg && m_axis_tlast == held_last_reg));
     end
   end
 

@@ -25,8 +25,8 @@ module eb_readout_front_formal #(
     input logic [                       7:0] since_reset,
     input logic                              desc_space,
     input logic [$clog2(DERAND_DEPTH+1)-1:0] free_words,
-    input logic [       NUM_SLICES*256-1:0] sample_row,
-    input logic [       NUM_SLICES*256-1:0] result_row,
+    input logic [        NUM_SLICES*256-1:0] sample_row,
+    input logic [        NUM_SLICES*256-1:0] result_row,
     input logic                              pick,
     input logic                              pick_run
 );
@@ -169,28 +169,28 @@ module eb_readout_front_formal #(
       .accept_lost     (accept_lost)
   );
 
-  wire [              NUM_SLICES-1:0] rd_sample_en;
-  wire [              NUM_SLICES-1:0] rd_result_en;
-  wire [                         6:0] rd_row;
-  wire                                reserve_valid;
+  wire [            NUM_SLICES-1:0] rd_sample_en;
+  wire [            NUM_SLICES-1:0] rd_result_en;
+  wire [                       6:0] rd_row;
+  wire                              reserve_valid;
   wire [$clog2(DERAND_DEPTH+1)-1:0] reserve_words;
-  wire                                copy_wr_valid;
-  wire [           DERAND_ADDR_W-1:0] copy_wr_addr;
-  wire [     SLICES_PER_WORD*256-1:0] copy_wr_data;
-  wire                                desc_overflow;
-  wire                                desc_data_lost;
-  wire [             `EB_EVENT_W-1:0] desc_event;
-  wire [         `EB_ECR_COUNT_W-1:0] desc_ecr;
-  wire [          `EB_CROSSING_W-1:0] desc_crossing;
-  wire [             `EB_INDEX_W-1:0] desc_central;
-  wire                                desc_test_pulse;
-  wire [            `EB_WINDOW_W-1:0] desc_window;
-  wire [            `EB_WINDOW_W-1:0] desc_pre;
-  wire [        `EB_RO_LATENCY_W-1:0] desc_latency;
-  wire                                desc_zs;
-  wire                                desc_accept_lost;
-  wire [         `EB_RUN_COUNT_W-1:0] desc_count;
-  wire [           DERAND_ADDR_W-1:0] desc_base;
+  wire                              copy_wr_valid;
+  wire [         DERAND_ADDR_W-1:0] copy_wr_addr;
+  wire [   SLICES_PER_WORD*256-1:0] copy_wr_data;
+  wire                              desc_overflow;
+  wire                              desc_data_lost;
+  wire [           `EB_EVENT_W-1:0] desc_event;
+  wire [       `EB_ECR_COUNT_W-1:0] desc_ecr;
+  wire [        `EB_CROSSING_W-1:0] desc_crossing;
+  wire [           `EB_INDEX_W-1:0] desc_central;
+  wire                              desc_test_pulse;
+  wire [          `EB_WINDOW_W-1:0] desc_window;
+  wire [          `EB_WINDOW_W-1:0] desc_pre;
+  wire [      `EB_RO_LATENCY_W-1:0] desc_latency;
+  wire                              desc_zs;
+  wire                              desc_accept_lost;
+  wire [       `EB_RUN_COUNT_W-1:0] desc_count;
+  wire [         DERAND_ADDR_W-1:0] desc_base;
 
   eb_copy_engine #(
       .NUM_SLICES     (NUM_SLICES),
@@ -268,7 +268,8 @@ module eb_readout_front_formal #(
     logic                        run;
   } stamp_t;
 
-  function automatic logic holds(input stamp_t first, input logic [COUNT_W-1:0] offset, input stamp_t stamp);
+  function automatic logic holds(input stamp_t first, input logic [COUNT_W-1:0] offset,
+                                 input stamp_t stamp);
     return first.event_number + EVENT_W'(offset) == stamp.event_number && first.ecr == stamp.ecr &&
         (first.run ? first.crossing == '0 : first.crossing == stamp.crossing) &&
         first.test_pulse == stamp.test_pulse && first.window == stamp.window && first.pre == stamp.pre &&
@@ -356,7 +357,7 @@ module eb_readout_front_formal #(
   logic run_watch_start;
   logic watched_run_push;
 
-  assign run_watch_start  = u_accept_queue.admit_new_run && pick_run && !run_watching_reg;
+  assign run_watch_start = u_accept_queue.admit_new_run && pick_run && !run_watching_reg;
   assign watched_run_push = run_watching_reg && run_pop && u_accept_queue.run_rd_ptr_reg == run_slot_reg;
 
   always_ff @(posedge clk) begin
@@ -378,7 +379,9 @@ module eb_readout_front_formal #(
     if (started && rst_n) begin
       // IV-02
       a_descriptor :
-      assert (!watched_push || (offset_reg < desc_count && holds(described, offset_reg, stamp_reg)));
+      assert (!watched_push || (offset_reg < desc_count && holds(
+          described, offset_reg, stamp_reg
+      )));
       a_no_extra_descriptor : assert (!desc_push || items_reg != '0);
       a_run_count : assert (!watched_run_push || desc_count == joined_reg);
 
@@ -423,7 +426,8 @@ module eb_readout_front_formal #(
               run: 1'b1
           };
           if (count == '0) runs_counted = 1'b0;
-          if (run_watching_reg && run_slot == run_slot_reg && count != joined_reg) runs_counted = 1'b0;
+          if (run_watching_reg && run_slot == run_slot_reg && count != joined_reg)
+            runs_counted = 1'b0;
           if (run_watching_reg && run_slot == run_slot_reg) watched_found = 1'b1;
           run_slot += 1'b1;
           stored_runs += 1'b1;
@@ -443,7 +447,9 @@ module eb_readout_front_formal #(
           queue_slot += 1'b1;
         end
         if (watching_reg && ahead_reg == ITEMS_W'(item) + work_items &&
-            !(offset_reg < count && holds(stored, offset_reg, stamp_reg)))
+            !(offset_reg < count && holds(
+                stored, offset_reg, stamp_reg
+            )))
           watched_ok = 1'b0;
         order_slot += 1'b1;
       end
@@ -502,8 +508,9 @@ module eb_readout_front_formal #(
       h_items : assert (items_reg == order_count + work_items);
       h_watched : assert (!watching_reg || ahead_reg < items_reg);
       h_watched_work :
-      assert (!(watching_reg && ahead_reg == '0 && work_items != '0) || (offset_reg == '0 &&
-          holds(working, '0, stamp_reg)));
+      assert (!(watching_reg && ahead_reg == '0 && work_items != '0) || (offset_reg == '0 && holds(
+          working, '0, stamp_reg
+      )));
       h_watched_item : assert (watched_ok);
       h_run_watched :
       assert (!run_watching_reg || (watched_found && run_newest_reg == (run_slot_reg ==

@@ -34,7 +34,6 @@ formal.eb_accept_queue.order_no_reuse.timeout := 900
 
 # A check that is a known issue still runs, and gets one line with its reason:
 #   FORMAL_KNOWN_FAIL.UNIT.TASK := reason
-FORMAL_KNOWN_FAIL.eb_accept_queue.ecr_wrap := an accept 256 ECRs after an open overflow run joins it under another number
 
 formal_unit = $(basename $(1))
 formal_task = $(patsubst .%,%,$(suffix $(1)))
