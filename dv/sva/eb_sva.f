@@ -9,3 +9,4 @@ dv/sva/eb_readout_checker.sv
 dv/sva/eb_spy_checker.sv
 dv/sva/eb_decide_checker.sv
 dv/sva/eb_invariants_checker.sv
+dv/sva/eb_readout_order_checker.sv

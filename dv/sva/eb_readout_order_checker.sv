@@ -1,0 +1,153 @@
+// Assertions on eb_readout: each admitted accept leaves as one event, in order, with its own stamp
+module eb_readout_order_checker #(
+    parameter int QUEUE_DEPTH = 16,
+    parameter int RUN_DEPTH   = 4,
+    parameter int DESC_DEPTH  = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [63:0] m_axis_tdata,
+    input logic        m_axis_tvalid,
+    input logic        m_axis_tready,
+    input logic        m_axis_tlast,
+
+    input logic        admit_queue,
+    input logic        admit_extend,
+    input logic        admit_new_run,
+    input logic [23:0] admit_event,
+    input logic [ 7:0] admit_ecr,
+    input logic [11:0] admit_crossing,
+    input logic        admit_test_pulse,
+    input logic [ 2:0] admit_window,
+    input logic [ 2:0] admit_pre,
+    input logic [ 6:0] admit_latency,
+    input logic        admit_zs
+);
+
+  localparam int RUN_COUNT_MAX = 65535;
+  localparam int IN_FLIGHT_MAX = 2 + (1 + DESC_DEPTH + RUN_DEPTH) * RUN_COUNT_MAX + 1 + QUEUE_DEPTH;
+
+  typedef struct packed {
+    logic [23:0] event_number;
+    logic [7:0]  ecr;
+    logic [11:0] crossing;
+    logic        test_pulse;
+    logic [2:0]  window;
+    logic [2:0]  pre;
+    logic [6:0]  latency;
+    logic        zs;
+    logic        run;
+  } stamp_t;
+
+  function automatic logic header0_ok(input stamp_t stamp, input logic [63:0] beat);
+    return beat[63:48] == 16'hEB01 && beat[47:40] == stamp.ecr && beat[39:16] == stamp.event_number &&
+        beat[15:12] == 4'h0 && beat[11:0] == (stamp.run ? 12'h000 : stamp.crossing);
+  endfunction
+
+  function automatic logic header1_ok(input stamp_t stamp, input logic [63:0] beat);
+    return beat[55:53] == stamp.window && beat[52:50] == stamp.pre && beat[49] == stamp.zs &&
+        beat[47:40] == {1'b0, stamp.latency} && beat[32] == stamp.run && beat[35] == stamp.test_pulse;
+  endfunction
+
+  function automatic logic trailer_ok(input stamp_t stamp, input logic [63:0] beat);
+    return beat[63:56] == 8'hE0 && beat[47:24] == stamp.event_number && beat[48] == stamp.run &&
+        beat[51] == stamp.test_pulse;
+  endfunction
+
+  // Stamps of the accepts in flight, oldest first. The front is the accept
+  // whose event the stream is sending or will send next.
+  stamp_t            waiting                                                 [$];
+  stamp_t            front_reg;
+  int unsigned       in_flight_reg;
+  logic        [1:0] beat_reg;
+
+  wire               transfer = m_axis_tvalid && m_axis_tready;
+  wire               trailer_out = transfer && m_axis_tlast;
+  wire               admitted = admit_queue || admit_extend || admit_new_run;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting.delete();
+      beat_reg <= 2'd0;
+    end else begin
+      if (trailer_out && waiting.size() != 0) void'(waiting.pop_front());
+      if (admitted) begin
+        waiting.push_back('{admit_event, admit_ecr, admit_crossing, admit_test_pulse, admit_window,
+                          admit_pre, admit_latency, admit_zs, admit_extend || admit_new_run});
+      end
+      if (transfer) beat_reg <= m_axis_tlast ? 2'd0 : (beat_reg == 2'd2 ? 2'd2 : beat_reg + 2'd1);
+    end
+    front_reg     <= (waiting.size() != 0) ? waiting[0] : '0;
+    in_flight_reg <= waiting.size();
+  end
+
+  a_header0 :
+  assert property (@(posedge clk) disable iff (!rst_n) (transfer && beat_reg == 2'd0) |->
+      (in_flight_reg != 0 && header0_ok(
+      front_reg, m_axis_tdata
+  )))
+  else
+    $error(
+        "eb_readout: header beat 0 %h, accept %0d/%0d expected",
+        m_axis_tdata,
+        front_reg.ecr,
+        front_reg.event_number
+    );
+
+  a_header1 :
+  assert property (@(posedge clk) disable iff (!rst_n) (transfer && beat_reg == 2'd1) |->
+      header1_ok(
+      front_reg, m_axis_tdata
+  ))
+  else $error("eb_readout: header beat 1 %h does not carry the stamp of its accept", m_axis_tdata);
+
+  a_trailer :
+  assert property (@(posedge clk) disable iff (!rst_n) trailer_out |-> trailer_ok(
+      front_reg, m_axis_tdata
+  ))
+  else
+    $error(
+        "eb_readout: trailer %h, accept %0d/%0d expected",
+        m_axis_tdata,
+        front_reg.ecr,
+        front_reg.event_number
+    );
+
+  a_no_extra_event :
+  assert property (@(posedge clk) disable iff (!rst_n) trailer_out |-> in_flight_reg != 0)
+  else $error("eb_readout: trailer sent with no accept in flight");
+
+  a_in_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight_reg <= IN_FLIGHT_MAX)
+  else $error("eb_readout: %0d accepts in flight", in_flight_reg);
+
+  a_trailer_after_headers :
+  assert property (@(posedge clk) disable iff (!rst_n) trailer_out |-> beat_reg == 2'd2)
+  else $error("eb_readout: trailer without two header beats before it");
+
+endmodule
+
+bind eb_readout eb_readout_order_checker #(
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .RUN_DEPTH  (RUN_DEPTH),
+    .DESC_DEPTH (DESC_DEPTH)
+) u_readout_order_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .m_axis_tdata    (m_axis_tdata),
+    .m_axis_tvalid   (m_axis_tvalid),
+    .m_axis_tready   (m_axis_tready),
+    .m_axis_tlast    (m_axis_tlast),
+    .admit_queue     (u_accept_queue.admit_queue),
+    .admit_extend    (u_accept_queue.admit_extend),
+    .admit_new_run   (u_accept_queue.admit_new_run),
+    .admit_event     (u_accept_queue.acc_event_reg),
+    .admit_ecr       (u_accept_queue.acc_ecr_reg),
+    .admit_crossing  (u_accept_queue.acc_crossing_reg),
+    .admit_test_pulse(u_accept_queue.acc_test_pulse_reg),
+    .admit_window    (u_accept_queue.acc_window_reg),
+    .admit_pre       (u_accept_queue.acc_pre_reg),
+    .admit_latency   (u_accept_queue.acc_latency_reg),
+    .admit_zs        (u_accept_queue.acc_zs_reg)
+);
