@@ -18,6 +18,7 @@ FORMAL_CHECKS := \
   eb_event_out.cover \
   eb_readout.stream \
   eb_readout.bmc \
+  eb_readout.cover \
   eb_frame.prove \
   eb_frame.cover
 
@@ -28,6 +29,7 @@ formal.eb_frame.cover.depth := 80
 formal.eb_readout_front.cover.depth := 30
 formal.eb_event_out.cover.depth := 20
 formal.eb_readout.bmc.depth := 18
+formal.eb_readout.cover.depth := 18
 
 # The order proof takes about 5 minutes of CPU, longer on a loaded machine.
 formal.eb_accept_queue.order_no_reuse.timeout := 900
