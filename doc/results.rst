@@ -403,10 +403,21 @@ Verification runs
    * - ``make coverage``
      - line 99.8 %, branch 98.8 % of the RTL (minimum 90 %)
    * - ``make formal``
-     - 7 checks pass, 1 fails as a listed known issue
+     - 15 checks pass
    * - ``make mutants``
      - 30 rows: 25 killed, 3 proved equivalent by a miter proof from reset, 2
        waived with reasons
+
+IV-02 is proved without a bound across the readout in two halves, the accept
+queue and copy engine (``formal.eb_readout_front.prove``, 33 s) and the output
+stage (``formal.eb_event_out.prove``, 15 s), both by k-induction of depth 1.
+TVALID, TDATA and TLAST holding until TREADY is proved on ``eb_readout``
+itself. The end-to-end properties on ``eb_readout`` are checked to depth 18
+only (152 s), and a picked accept reaches its trailer there in 12 cycles. A
+single proof over the whole readout was tried and gave no answer in 10
+minutes, so it is not part of ``make formal``. The ECR wrap check of the accept
+queue passes since runs check the event number. Times are wall times of one
+``make formal`` run with two checks at a time on a loaded machine.
 
 The three equivalent mutants (m22, m23 and m26) were not proved by eqy, which
 compares next-state logic and so cannot show a reset value that is overwritten
@@ -431,11 +442,6 @@ Known issues
        violations at their pins. Two attempts: 2,396 violations left with a
        10 um halo at 20 % utilization, 2,560 with a 20 um halo at 12 %. A
        placement of the pipeline memory macros by hand is the next step.
-   * - ECR count wrap onto an open overflow run
-     - An accept that arrives exactly 256 ECRs after an overflow run opened,
-       with the queue still full, joins that run and leaves under the wrong
-       event number (``formal.eb_accept_queue.ecr_wrap``). The fix is to extend
-       a run only when the accept's number follows the run's last number.
    * - Whole-block layout
      - Not run: the small build is 196,446 cells, so the layout is taken unit
        by unit.

@@ -240,8 +240,55 @@ The skew sweep with the collision assertion (R4) and the bunch-pattern cases
 draw random skews. The spy memory is tested in the ``spy`` unit test only.
 
 Formal proofs (``make formal``) cover IV-01 on ``eb_decide``, IV-02 on
-``eb_accept_queue`` with a four-deep queue, and IV-03 on ``eb_frame`` with four
-slices. The same properties are bound as concurrent SVA in every simulation.
+``eb_accept_queue`` with a four-deep queue and across the whole readout, and
+IV-03 on ``eb_frame`` with four slices. The same properties are bound as
+concurrent SVA in every simulation.
+
+IV-02 across the readout
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The readout proof uses the smallest build that ``eb_readout`` elaborates
+(``NUM_SLICES = 2``), a four-deep queue and a four-deep run FIFO. The pipeline
+memory and derandomizer read data are free values and TREADY is free. Accepts
+are numbered as the timing unit numbers them, and their stamped settings are
+limited to the values left after clamping. The inputs that steer the copy
+engine's choices (crossing index, reset history, derandomizer room) are free as
+well, so every mix of copied, data-lost and overflow events is covered.
+
+A proof over the whole of ``eb_readout`` at once did not finish: k-induction
+had to sum run counts over the queue and the 16 descriptor slots, and the
+solver gave no answer within 10 minutes. We therefore split the readout at the
+descriptor interface between the copy engine and the output stage, where every
+item of accept order becomes one descriptor:
+
+* ``eb_readout_front`` (accept queue and copy engine, wired as in
+  ``eb_readout``): every admitted accept reaches exactly one descriptor, in
+  accept order, with its own event number, ECR count, crossing (zero for a
+  run) and stamped settings, and a run's descriptor counts exactly the accepts
+  that joined it.
+* ``eb_event_out`` (descriptor FIFO, sequencer and packer): every descriptor
+  leaves, in push order, as its count of events, and event ``k`` of a
+  descriptor carries the first number plus ``k`` in header beat 0 and the
+  trailer, with the ECR count, crossing, settings, overflow and test-pulse
+  flags. No trailer leaves without an event taken, and a trailer always
+  follows two header beats.
+
+The watched accept (or descriptor, and event within it) is picked by the
+solver, so each proof holds for all of them. It is followed by the number of
+items or events ahead of it, so wrapped event numbers and ECR counts do not
+matter. Each half assumes of the other only what the other proves: the back
+half assumes that every push of an earlier cycle found a free slot and was well
+formed (count not zero, one unless a run, a run neither data-lost nor with a
+crossing), and the front half assumes that a free slot stays free until a push
+and after reset. The back half assumes it only of earlier cycles, so the two
+proofs do not rest on each other in the same cycle, and together they give the
+property from the accept input to the trailer beat.
+
+Two more checks run on ``eb_readout`` itself: an unbounded proof that TVALID,
+TDATA and TLAST hold until TREADY, and a bounded check of depth 18 of the
+end-to-end properties, which only cross-checks the wiring between the halves.
+The simulation checker (``dv/sva/eb_readout_order_checker.sv``) states the
+same properties for every accept, against a list of the stamps in flight.
 
 Target definitions
 ------------------

@@ -93,8 +93,6 @@ All figures are in `doc/results.rst`, with the test that measured each.
 The full list, with reasons, is in `doc/results.rst` (Known issues). In short:
 the latency is identical for every channel in crossings but not in cycles
 (95 to 115, fixed per channel); `eb_readout` does not route, so `make pnr`
-fails; an accept arriving exactly 256 ECRs after an open overflow run joins it
-under the wrong event number (a failing formal check, kept); the whole block is
-laid out only unit by unit; several status reads are not compared at the top
-level; the later units have no mutant rows yet; the top-level covergroups do
-not yet measure the plan's cover points.
+fails; the whole block is laid out only unit by unit; several status reads are
+not compared at the top level; the later units have no mutant rows yet; the
+top-level covergroups do not yet measure the plan's cover points.
