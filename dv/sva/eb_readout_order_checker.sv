@@ -22,7 +22,21 @@ module eb_readout_order_checker #(
     input logic [ 2:0] admit_window,
     input logic [ 2:0] admit_pre,
     input logic [ 6:0] admit_latency,
-    input logic        admit_zs
+    input logic        admit_zs,
+
+    input logic        desc_push,
+    input logic        desc_space,
+    input logic        desc_overflow,
+    input logic        desc_data_lost,
+    input logic [23:0] desc_event,
+    input logic [ 7:0] desc_ecr,
+    input logic [11:0] desc_crossing,
+    input logic        desc_test_pulse,
+    input logic [ 2:0] desc_window,
+    input logic [ 2:0] desc_pre,
+    input logic [ 6:0] desc_latency,
+    input logic        desc_zs,
+    input logic [15:0] desc_count
 );
 
   localparam int RUN_COUNT_MAX = 65535;
@@ -66,6 +80,43 @@ module eb_readout_order_checker #(
   wire               trailer_out = transfer && m_axis_tlast;
   wire               admitted = admit_queue || admit_extend || admit_new_run;
 
+  // Stamps of the accepts admitted and not yet in a descriptor. A descriptor
+  // stands for the next desc_count of them, numbered on from its first.
+  stamp_t            undescribed                                             [$];
+  logic              descriptor_ok_reg;
+
+  function automatic logic descriptor_ok();
+    stamp_t stamp;
+    if (desc_count == 16'd0 || undescribed.size() < int'(desc_count)) return 1'b0;
+    for (int k = 0; k < int'(desc_count); k++) begin
+      stamp = undescribed[k];
+      if (stamp.event_number != desc_event + 24'(k) || stamp.ecr != desc_ecr ||
+          stamp.test_pulse != desc_test_pulse || stamp.window != desc_window || stamp.pre != desc_pre ||
+          stamp.latency != desc_latency || stamp.zs != desc_zs || stamp.run != desc_overflow ||
+          desc_crossing != (stamp.run ? 12'h000 : stamp.crossing))
+        return 1'b0;
+    end
+    return !(desc_overflow && desc_data_lost);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      undescribed.delete();
+      descriptor_ok_reg <= 1'b1;
+    end else begin
+      descriptor_ok_reg <= !desc_push || descriptor_ok();
+      if (desc_push) begin
+        for (int k = 0; k < int'(desc_count) && undescribed.size() != 0; k++)
+        void'(undescribed.pop_front());
+      end
+      if (admitted) begin
+        undescribed.push_back('{admit_event, admit_ecr, admit_crossing, admit_test_pulse,
+                              admit_window, admit_pre, admit_latency, admit_zs,
+                              admit_extend || admit_new_run});
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       waiting.delete();
@@ -90,9 +141,15 @@ module eb_readout_order_checker #(
   else
     $error(
         "eb_readout: header beat 0 %h, accept %0d/%0d expected",
-        m_axis_tdata,
-        front_reg.ecr,
-        front_reg.event_number
+        $sampled(
+            m_axis_tdata
+        ),
+        $sampled(
+            front_reg.ecr
+        ),
+        $sampled(
+            front_reg.event_number
+        )
     );
 
   a_header1 :
@@ -100,7 +157,13 @@ module eb_readout_order_checker #(
       header1_ok(
       front_reg, m_axis_tdata
   ))
-  else $error("eb_readout: header beat 1 %h does not carry the stamp of its accept", m_axis_tdata);
+  else
+    $error(
+        "eb_readout: header beat 1 %h does not carry the stamp of its accept",
+        $sampled(
+            m_axis_tdata
+        )
+    );
 
   a_trailer :
   assert property (@(posedge clk) disable iff (!rst_n) trailer_out |-> trailer_ok(
@@ -109,10 +172,29 @@ module eb_readout_order_checker #(
   else
     $error(
         "eb_readout: trailer %h, accept %0d/%0d expected",
-        m_axis_tdata,
-        front_reg.ecr,
-        front_reg.event_number
+        $sampled(
+            m_axis_tdata
+        ),
+        $sampled(
+            front_reg.ecr
+        ),
+        $sampled(
+            front_reg.event_number
+        )
     );
+
+  // descriptors between the copy engine and the output stage
+  a_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) descriptor_ok_reg)
+  else $error("eb_readout: a descriptor does not stand for the next accepts in order");
+
+  a_push_space :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_space)
+  else $error("eb_readout: descriptor pushed with no free slot");
+
+  a_space_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (desc_space && !desc_push) |=> desc_space)
+  else $error("eb_readout: descriptor slot taken without a push");
 
   a_no_extra_event :
   assert property (@(posedge clk) disable iff (!rst_n) trailer_out |-> in_flight_reg != 0)
@@ -120,7 +202,7 @@ module eb_readout_order_checker #(
 
   a_in_flight_bound :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight_reg <= IN_FLIGHT_MAX)
-  else $error("eb_readout: %0d accepts in flight", in_flight_reg);
+  else $error("eb_readout: %0d accepts in flight", $sampled(in_flight_reg));
 
   a_trailer_after_headers :
   assert property (@(posedge clk) disable iff (!rst_n) trailer_out |-> beat_reg == 2'd2)
@@ -149,5 +231,18 @@ bind eb_readout eb_readout_order_checker #(
     .admit_window    (u_accept_queue.acc_window_reg),
     .admit_pre       (u_accept_queue.acc_pre_reg),
     .admit_latency   (u_accept_queue.acc_latency_reg),
-    .admit_zs        (u_accept_queue.acc_zs_reg)
+    .admit_zs        (u_accept_queue.acc_zs_reg),
+    .desc_push       (desc_push),
+    .desc_space      (desc_space),
+    .desc_overflow   (desc_overflow),
+    .desc_data_lost  (desc_data_lost),
+    .desc_event      (desc_event),
+    .desc_ecr        (desc_ecr),
+    .desc_crossing   (desc_crossing),
+    .desc_test_pulse (desc_test_pulse),
+    .desc_window     (desc_window),
+    .desc_pre        (desc_pre),
+    .desc_latency    (desc_latency),
+    .desc_zs         (desc_zs),
+    .desc_count      (desc_count)
 );
