@@ -288,7 +288,8 @@ Two more checks run on ``eb_readout`` itself: an unbounded proof that TVALID,
 TDATA and TLAST hold until TREADY, and a bounded check of depth 18 of the
 end-to-end properties, which only cross-checks the wiring between the halves.
 The simulation checker (``dv/sva/eb_readout_order_checker.sv``) states the
-same properties for every accept, against a list of the stamps in flight.
+same properties for every accept and every descriptor, against lists of the
+stamps in flight.
 
 Target definitions
 ------------------
