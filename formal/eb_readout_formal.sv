@@ -31,7 +31,6 @@ module eb_readout_formal #(
   localparam int COUNT_W = `EB_RUN_COUNT_W;
   localparam int TALLY_W = 24;
   localparam int DESC_DEPTH = 16;
-  localparam int PACK_DEPTH = 4;
   localparam int RUN_COUNT_MAX = (1 << COUNT_W) - 1;
   localparam int IN_FLIGHT_MAX = 2 + (1 + DESC_DEPTH + RUN_DEPTH) * RUN_COUNT_MAX + 1 + QUEUE_DEPTH;
 
