@@ -321,6 +321,7 @@ module eb_event_out_formal #(
       assert (!(watched_beat && beat_reg == 2'd1) || header1_ok(stamp_reg, m_axis_tdata));
       a_trailer : assert (!(watched_beat && m_axis_tlast) || trailer_ok(stamp_reg, m_axis_tdata));
       a_no_extra_event : assert (!trailer_out || taken_reg != '0);
+      a_taken_bound : assert (taken_reg <= TALLY_W'(2 + (1 << COUNT_W) - 1));
       a_trailer_after_headers : assert (!trailer_out || beat_reg == 2'd2);
       a_space_held : assert (!space_held_reg || desc_space);
 

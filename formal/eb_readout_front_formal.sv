@@ -383,6 +383,7 @@ module eb_readout_front_formal #(
           described, offset_reg, stamp_reg
       )));
       a_no_extra_descriptor : assert (!desc_push || items_reg != '0);
+      a_items_bound : assert (items_reg <= ITEMS_W'(QUEUE_DEPTH + RUN_DEPTH + 1));
       a_run_count : assert (!watched_run_push || desc_count == joined_reg);
 
       // what the descriptor FIFO relies on
