@@ -12,6 +12,13 @@ FORMAL_CHECKS := \
   eb_accept_queue.order_no_reuse \
   eb_accept_queue.ecr_wrap \
   eb_accept_queue.cover \
+  eb_readout_front.prove \
+  eb_readout_front.cover \
+  eb_event_out.prove \
+  eb_event_out.cover \
+  eb_readout.stream \
+  eb_readout.bmc \
+  eb_readout.cover \
   eb_frame.prove \
   eb_frame.cover
 
@@ -19,13 +26,16 @@ formal.eb_accept_queue.ecr_wrap.depth := 280
 formal.eb_decide.cover.depth := 24
 formal.eb_accept_queue.cover.depth := 24
 formal.eb_frame.cover.depth := 80
+formal.eb_readout_front.cover.depth := 30
+formal.eb_event_out.cover.depth := 20
+formal.eb_readout.bmc.depth := 18
+formal.eb_readout.cover.depth := 18
 
 # The order proof takes about 5 minutes of CPU, longer on a loaded machine.
 formal.eb_accept_queue.order_no_reuse.timeout := 900
 
 # A check that is a known issue still runs, and gets one line with its reason:
 #   FORMAL_KNOWN_FAIL.UNIT.TASK := reason
-FORMAL_KNOWN_FAIL.eb_accept_queue.ecr_wrap := an accept 256 ECRs after an open overflow run joins it under another number
 
 formal_unit = $(basename $(1))
 formal_task = $(patsubst .%,%,$(suffix $(1)))
