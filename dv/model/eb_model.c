@@ -295,6 +295,7 @@ static void status_cycle(eb_model *m);
 static void status_read(eb_model *m, int kind, int index, int slice, uint64_t ar_cycle);
 static void status_command(eb_model *m, uint32_t data);
 static void status_beat(eb_model *m);
+static void status_layout(eb_model *m, const accept_t *a);
 static void status_event(eb_model *m);
 static void status_finish(eb_model *m);
 
@@ -1989,6 +1990,7 @@ static int check_event(eb_model *m, const uint64_t *beats, int count) {
         say(m, "note @%lld: event %u ECR %d crossing %d flags %02x beats %d", (long long)m->cycle,
             event, ecr, a->crossing, flags, count);
 
+    status_layout(m, a);
     free(a->expect);
     free(a->pass);
     a->expect = NULL;
@@ -2169,12 +2171,29 @@ typedef struct {
     uint16_t words[4][MAX_SLICES][32][16];
 } spy_capture_t;
 
+/* Readout items (a queue entry or a run) and derandomizer groups, in accept order */
 typedef struct {
-    int64_t cycle;
-    int type;             /* 0 lost, 1 queued with records, 2 queued and empty, 3 overflow */
-    int size;
-    int64_t first_valid;
-} busy_accept_t;
+    int64_t arrived;      /* its first accept */
+    int64_t started;      /* the first beat of its first event turned valid */
+    int64_t completed;    /* the trailer of its last event left */
+    int queued_before;    /* queue entries among the items before it */
+    int runs_before;
+} busy_item_t;
+
+typedef struct {
+    int64_t arrived;
+    int64_t words_through; /* reservations of this and every earlier event with records */
+    int item;
+} busy_record_t;
+
+typedef struct {
+    int64_t arrived;
+    int64_t started;
+    int64_t loaded;       /* loaded by the edge that sends this beat */
+    int64_t unblocked;    /* max(started, edge freeing a record buffer for it) */
+    int64_t freeable;     /* max(arrived, edge freeing a record buffer for it) */
+    int words;
+} busy_group_t;
 
 struct status_state {
     int check_reads;
@@ -2225,14 +2244,22 @@ struct status_state {
     int8_t *busy_seen;
     int64_t busy_capacity;
     int64_t busy_evaluated;
-    busy_accept_t *accepts;
-    int accepts_capacity;
     int accepts_resolved;
-    int64_t *beats_all;
-    int64_t *beats_records;
-    int beats_all_count;
-    int beats_records_count;
-    int beats_capacity;
+    int last_run;
+    busy_item_t *items;
+    int item_count;
+    int item_capacity;
+    int queued_total;
+    int runs_total;
+    busy_record_t *records;
+    int record_count;
+    int record_capacity;
+    busy_group_t *groups;
+    int group_count;
+    int group_capacity;
+    int64_t group_sent[2];    /* last beats of the two latest groups with halfwords */
+    int layout_accept;
+    int layout_halves[MAX_SLICES];
     int64_t *event_beats;
     int event_beat_count;
     int event_beat_capacity;
@@ -2247,23 +2274,15 @@ struct status_state {
     int64_t wrong_to;
     int wrong_expected;
     int wrong_seen_x;
-    char wrong_text[160];
+    char wrong_text[200];
     uint8_t certain[BUSY_LAG + 1];
     uint8_t possible[BUSY_LAG + 1];
-    int64_t sweep_cycle;
-    int sweep_arrived;
-    int sweep_started;
-    int sweep_records;
-    int64_t sweep_size_arrived;
-    int64_t sweep_size_started;
-    int sweep_queued_arrived;
-    int sweep_queued_started;
-    int sweep_sent_all;
-    int sweep_sent_records;
-    int sweep_prefix;
-    int64_t *record_prefix;   /* sizes of queued events with records, summed in accept order */
-    int record_count;
-    int record_capacity;
+    struct {
+        int group_arrived, group_loaded, group_started, group_unblocked, group_freeable;
+        int64_t words_arrived, words_loaded, words_started, words_unblocked, words_freeable;
+        int item_arrived, item_started, item_completed;
+        int record_fit;
+    } sweep;
 };
 
 static struct status_state *status_new(void) {
@@ -2289,58 +2308,104 @@ static void grow(void **buffer, int *capacity, int needed, size_t size) {
     *capacity = next;
 }
 
-/* Busy: bounds on derandomizer and queue occupancy from the accepts and the beats seen */
-static void busy_sweep_reset(struct status_state *st) {
-    st->sweep_cycle = st->base_cycle - 1;
-    st->sweep_arrived = 0;
-    st->sweep_started = 0;
-    st->sweep_size_arrived = 0;
-    st->sweep_size_started = 0;
-    st->sweep_queued_arrived = 0;
-    st->sweep_queued_started = 0;
-    st->sweep_sent_all = 0;
-    st->sweep_sent_records = 0;
-    st->sweep_prefix = 0;
-    st->sweep_records = 0;
+/* Busy: bounds on the derandomizer fill, the accept queue and the run FIFO from the accepts and
+ * the beats seen */
+#define TAKEN_AHEAD (1 + DESCRIPTOR_SLOTS + 1)
+
+static int busy_group_slices(const eb_model *m) {
+    return m->slices == 16 ? 4 : 2;
 }
 
-static void busy_conditions(eb_model *m, int64_t t, uint32_t config, int *certain, int *possible) {
-    struct status_state *st = m->status;
-    int64_t level = config & 0xFFFF;
-    int queue = (int)((config >> 16) & 0x1F);
-    int64_t held_upper = st->sweep_size_arrived - st->sweep_sent_all;
-    int64_t held_lower = st->sweep_size_started - st->sweep_sent_records;
-    int queue_upper = st->sweep_queued_arrived - st->sweep_queued_started;
-    /* an accept with records cannot have been taken while the events before it and its own fill
-     * more than the capacity */
-    int queue_lower = st->sweep_records - st->sweep_prefix;
-    *certain = t < st->t0_first_rows || held_lower >= level || queue_lower >= queue;
-    *possible = t < st->t0_settled || held_upper >= level || queue_upper >= queue;
+static int busy_word_beats(const eb_model *m) {
+    return m->slices == 16 ? 16 : 8;
 }
+
+static void busy_sweep_reset(struct status_state *st) {
+    memset(&st->sweep, 0, sizeof st->sweep);
+}
+
+static int queued_before(const struct status_state *st, int item) {
+    return item < st->item_count ? st->items[item].queued_before : st->queued_total;
+}
+
+static int runs_before(const struct status_state *st, int item) {
+    return item < st->item_count ? st->items[item].runs_before : st->runs_total;
+}
+
+typedef struct {
+    int64_t fill_lower;
+    int64_t fill_upper;
+    int queue_lower;
+    int queue_upper;
+    int runs_lower;
+    int runs_upper;
+} busy_bounds_t;
 
 static void busy_advance(eb_model *m, int64_t t) {
     struct status_state *st = m->status;
-    while (st->sweep_arrived < st->accepts_resolved && st->accepts[st->sweep_arrived].cycle <= t) {
-        const busy_accept_t *a = &st->accepts[st->sweep_arrived++];
-        if (a->type) st->sweep_size_arrived += a->size;
-        if (a->type == 1 || a->type == 2) st->sweep_queued_arrived++;
-        if (a->type == 1) st->sweep_records++;
-    }
-    while (st->sweep_started < st->accepts_resolved &&
-           (st->accepts[st->sweep_started].type == 0 ||
-            st->accepts[st->sweep_started].first_valid <= t)) {
-        const busy_accept_t *a = &st->accepts[st->sweep_started++];
-        if (a->type == 1) st->sweep_size_started += a->size;
-        if (a->type == 1 || a->type == 2) st->sweep_queued_started++;
-    }
-    while (st->sweep_sent_all < st->beats_all_count && st->beats_all[st->sweep_sent_all] <= t)
-        st->sweep_sent_all++;
-    while (st->sweep_sent_records < st->beats_records_count &&
-           st->beats_records[st->sweep_sent_records] <= t)
-        st->sweep_sent_records++;
-    while (st->sweep_prefix < st->sweep_records &&
-           st->record_prefix[st->sweep_prefix] <= (int64_t)m->slices * 512 + st->sweep_sent_records)
-        st->sweep_prefix++;
+    const busy_group_t *g = st->groups;
+    const busy_item_t *item = st->items;
+    int n = st->group_count;
+    int64_t capacity = (int64_t)m->slices * 512 / busy_word_beats(m);
+
+    while (st->sweep.group_arrived < n && g[st->sweep.group_arrived].arrived <= t)
+        st->sweep.words_arrived += g[st->sweep.group_arrived++].words;
+    while (st->sweep.group_loaded < n && g[st->sweep.group_loaded].loaded <= t)
+        st->sweep.words_loaded += g[st->sweep.group_loaded++].words;
+    while (st->sweep.group_started < n && g[st->sweep.group_started].started <= t)
+        st->sweep.words_started += g[st->sweep.group_started++].words;
+    while (st->sweep.group_unblocked < n && g[st->sweep.group_unblocked].unblocked <= t)
+        st->sweep.words_unblocked += g[st->sweep.group_unblocked++].words;
+    while (st->sweep.group_freeable < n && g[st->sweep.group_freeable].freeable <= t)
+        st->sweep.words_freeable += g[st->sweep.group_freeable++].words;
+
+    while (st->sweep.item_arrived < st->item_count && item[st->sweep.item_arrived].arrived <= t)
+        st->sweep.item_arrived++;
+    while (st->sweep.item_started < st->item_count && item[st->sweep.item_started].started <= t)
+        st->sweep.item_started++;
+    while (st->sweep.item_completed < st->item_count &&
+           item[st->sweep.item_completed].completed <= t)
+        st->sweep.item_completed++;
+
+    while (st->sweep.record_fit < st->record_count &&
+           st->records[st->sweep.record_fit].words_through <= capacity + st->sweep.words_freeable)
+        st->sweep.record_fit++;
+}
+
+static void busy_bounds(eb_model *m, busy_bounds_t *b) {
+    struct status_state *st = m->status;
+    int64_t word = busy_word_beats(m);
+    int arrived = st->sweep.item_arrived;
+    int frontier = arrived;
+
+    b->fill_upper = (st->sweep.words_arrived - st->sweep.words_loaded) * word;
+    b->fill_lower = (st->sweep.words_started - st->sweep.words_unblocked) * word;
+
+    /* Items are taken in order. One still waits when the derandomizer cannot have had room for
+     * it, or when every descriptor slot and the output stage may be full. One extra item is
+     * allowed there because the output stage may let go of an item while its trailer waits. */
+    if (st->sweep.record_fit < st->record_count &&
+        st->records[st->sweep.record_fit].item < frontier)
+        frontier = st->records[st->sweep.record_fit].item;
+    if (st->sweep.item_completed + TAKEN_AHEAD < frontier)
+        frontier = st->sweep.item_completed + TAKEN_AHEAD;
+    if (frontier < st->sweep.item_started) frontier = st->sweep.item_started;
+
+    b->queue_lower = queued_before(st, arrived) - queued_before(st, frontier);
+    b->runs_lower = runs_before(st, arrived) - runs_before(st, frontier);
+    b->queue_upper = queued_before(st, arrived) - queued_before(st, st->sweep.item_started);
+    b->runs_upper = runs_before(st, arrived) - runs_before(st, st->sweep.item_started);
+}
+
+static void busy_conditions(eb_model *m, int64_t t, uint32_t config, const busy_bounds_t *b,
+                            int *certain, int *possible) {
+    struct status_state *st = m->status;
+    int64_t level = config & 0xFFFF;
+    int queue = (int)((config >> 16) & 0x1F);
+    *certain = t < st->t0_first_rows || b->fill_lower >= level || b->queue_lower >= queue ||
+               b->runs_lower > 0;
+    *possible = t < st->t0_settled || b->fill_upper >= level || b->queue_upper >= queue ||
+                b->runs_upper > 0;
 }
 
 static void busy_report(eb_model *m) {
@@ -2357,22 +2422,20 @@ static void busy_report(eb_model *m) {
 static void busy_evaluate(eb_model *m, int64_t until) {
     struct status_state *st = m->status;
     for (int64_t t = st->busy_evaluated + 1; t <= until; t++) {
-        int certain, possible, c2, p2;
+        int certain, possible;
         int64_t offset = t - st->base_cycle;
+        busy_bounds_t b;
         busy_advance(m, t);
-        /* the settings of edge t, evaluated late; a changed BUSY_CONFIG may apply anywhere in
-         * the commit hold-off, so there both settings count */
+        busy_bounds(m, &b);
+
+        /* the settings active at edge t */
         int k = st->busy_config_count - 1;
         while (k > 0 && k > st->busy_config_count - BUSY_CONFIGS &&
                st->busy_changes[k % BUSY_CONFIGS] > t)
             k--;
         uint32_t config = st->busy_configs[k % BUSY_CONFIGS];
-        busy_conditions(m, t, config, &certain, &possible);
-        if (k > 0 && t < st->busy_changes[k % BUSY_CONFIGS] + 128 + BUSY_LAG) {
-            busy_conditions(m, t, st->busy_configs[(k - 1) % BUSY_CONFIGS], &c2, &p2);
-            certain &= c2;
-            possible |= p2;
-        }
+        busy_conditions(m, t, config, &b, &certain, &possible);
+
         memmove(st->certain, st->certain + 1, BUSY_LAG);
         memmove(st->possible, st->possible + 1, BUSY_LAG);
         st->certain[BUSY_LAG] = (uint8_t)certain;
@@ -2380,9 +2443,9 @@ static void busy_evaluate(eb_model *m, int64_t until) {
         st->busy_evaluated = t;
         if (offset < BUSY_LAG || offset >= st->busy_capacity) continue;
         int all_certain = 1, none_possible = 1;
-        for (int k = 0; k <= BUSY_LAG; k++) {
-            all_certain &= st->certain[k];
-            if (st->possible[k]) none_possible = 0;
+        for (int i = 0; i <= BUSY_LAG; i++) {
+            all_certain &= st->certain[i];
+            if (st->possible[i]) none_possible = 0;
         }
         int seen = st->busy_seen[offset];
         int expected = all_certain ? 1 : none_possible ? 0 : -1;
@@ -2402,14 +2465,14 @@ static void busy_evaluate(eb_model *m, int64_t until) {
             st->wrong_config = config;
             if (expected)
                 snprintf(st->wrong_text, sizeof st->wrong_text,
-                         "held and reserved beats at least %lld, accept queue at least %d",
-                         (long long)(st->sweep_size_started - st->sweep_sent_records),
-                         st->sweep_records - st->sweep_prefix);
+                         "derandomizer fill at least %lld beats, accept queue at least %d, run "
+                         "FIFO at least %d",
+                         (long long)b.fill_lower, b.queue_lower, b.runs_lower);
             else
                 snprintf(st->wrong_text, sizeof st->wrong_text,
-                         "held and reserved beats at most %lld, accept queue at most %d",
-                         (long long)(st->sweep_size_arrived - st->sweep_sent_all),
-                         st->sweep_queued_arrived - st->sweep_queued_started);
+                         "derandomizer fill at most %lld beats, accept queue at most %d, run FIFO "
+                         "at most %d",
+                         (long long)b.fill_upper, b.queue_upper, b.runs_upper);
         }
         st->wrong_to = t;
         st->wrong_seen_x |= seen < 0;
@@ -2420,17 +2483,9 @@ static void busy_evaluate(eb_model *m, int64_t until) {
 static void busy_flush(eb_model *m, int final) {
     struct status_state *st = m->status;
     if (!m->started || m->in_reset) return;
-    while (st->accepts_resolved < m->accept_head) {
-        const accept_t *a = &m->accepts[st->accepts_resolved];
-        if (a->status != ACC_LOST) break;
-        grow((void **)&st->accepts, &st->accepts_capacity, st->accepts_resolved + 1,
-             sizeof(busy_accept_t));
-        st->accepts[st->accepts_resolved].cycle = a->cycle;
-        st->accepts[st->accepts_resolved].type = 0;
-        st->accepts[st->accepts_resolved].size = 0;
-        st->accepts[st->accepts_resolved].first_valid = a->cycle;
+    while (st->accepts_resolved < m->accept_head &&
+           m->accepts[st->accepts_resolved].status == ACC_LOST)
         st->accepts_resolved++;
-    }
     int64_t until = m->cycle - 1;
     if (st->accepts_resolved < m->accept_count) {
         int64_t next = m->accepts[st->accepts_resolved].cycle - 1;
@@ -2447,53 +2502,92 @@ static void status_beat(eb_model *m) {
     st->event_beats[st->event_beat_count++] = m->cycle;
 }
 
+/* Halfwords of each group of an event with records, from the expected records */
+static void status_layout(eb_model *m, const accept_t *a) {
+    struct status_state *st = m->status;
+    int channels = 15 * busy_group_slices(m);
+    int groups = m->slices / busy_group_slices(m);
+    st->layout_accept = -1;
+    if (a->zs && !a->pass) return;
+    for (int g = 0; g < groups; g++) {
+        int halves = 0;
+        for (int c = g * channels; c < (g + 1) * channels; c++)
+            if (!a->zs)
+                halves += a->window + 1;
+            else if (a->pass[c])
+                halves += a->window + 2;
+        st->layout_halves[g] = halves;
+    }
+    st->layout_accept = (int)(a - m->accepts);
+}
+
+static int64_t beat_edge(const struct status_state *st, int count, int beat) {
+    return st->event_beats[beat < count ? beat : count - 1];
+}
+
 static void status_event(eb_model *m) {
     struct status_state *st = m->status;
     int count = st->event_beat_count;
     st->event_beat_count = 0;
-    if (m->accept_head == 0 || st->accepts_resolved >= m->accept_head) return;
-    /* lost accepts before it, then the accept of this event */
-    while (st->accepts_resolved < m->accept_head) {
-        int i = st->accepts_resolved;
-        const accept_t *a = &m->accepts[i];
-        busy_accept_t *b;
-        grow((void **)&st->accepts, &st->accepts_capacity, i + 1, sizeof(busy_accept_t));
-        b = &st->accepts[i];
-        b->cycle = a->cycle;
-        b->type = 0;
-        b->size = 0;
-        b->first_valid = a->cycle;
-        if (i == m->accept_head - 1 && a->status != ACC_LOST) {
-            int flags = count > 1 ? (int)((m->beats[1] >> 32) & 0xFF) : 0;
-            b->size = count;
-            b->first_valid = m->beat_first;
-            b->type = a->status == ACC_OVERFLOW ? 3 : (flags & 0x22) ? 2 : 1;
-        }
-        st->accepts_resolved++;
+    if (m->accept_head == 0 || st->accepts_resolved >= m->accept_head || count == 0) return;
+    st->accepts_resolved = m->accept_head;
+    int index = m->accept_head - 1;
+    const accept_t *a = &m->accepts[index];
+    if (a->status == ACC_LOST) return;
+
+    int flags = count > 1 ? (int)((m->beats[1] >> 32) & 0xFF) : 0;
+    int overflow = a->status == ACC_OVERFLOW;
+    int records = !overflow && !(flags & 0x22);
+    int64_t trailer = st->event_beats[count - 1];
+
+    /* a queue entry, or the first accept of a run */
+    if (!overflow || a->run != st->last_run) {
+        grow((void **)&st->items, &st->item_capacity, st->item_count + 1, sizeof(busy_item_t));
+        busy_item_t *item = &st->items[st->item_count++];
+        item->arrived = a->cycle;
+        item->started = m->beat_first;
+        item->queued_before = st->queued_total;
+        item->runs_before = st->runs_total;
+        if (overflow)
+            st->runs_total++;
+        else
+            st->queued_total++;
     }
-    {
-        busy_accept_t *b = &st->accepts[st->accepts_resolved - 1];
-        int records = b->type == 1;
-        int needed = st->beats_all_count + count;
-        if (needed > st->beats_capacity) {
-            int next = st->beats_capacity ? st->beats_capacity : 4096;
-            while (next < needed) next *= 2;
-            st->beats_all = (int64_t *)realloc(st->beats_all, sizeof(int64_t) * (size_t)next);
-            st->beats_records =
-                (int64_t *)realloc(st->beats_records, sizeof(int64_t) * (size_t)next);
-            st->beats_capacity = next;
+    st->items[st->item_count - 1].completed = trailer;
+    st->last_run = overflow ? a->run : -1;
+    if (!records) return;
+
+    int groups = m->slices / busy_group_slices(m);
+    int words = a->window + 1;
+    grow((void **)&st->records, &st->record_capacity, st->record_count + 1, sizeof(busy_record_t));
+    busy_record_t *r = &st->records[st->record_count];
+    r->arrived = a->cycle;
+    r->words_through = (st->record_count ? r[-1].words_through : 0) + (int64_t)groups * words;
+    r->item = st->item_count - 1;
+    st->record_count++;
+
+    /* A group is loaded before the beat with its first halfword leaves (the trailer when no later
+     * group of the event has any). It needs one of the two record buffers, which the group with
+     * halfwords two before it holds until the beat with its last halfword leaves. */
+    int known = st->layout_accept == index;
+    int total = 0, position = 0;
+    for (int g = 0; known && g < groups; g++) total += st->layout_halves[g];
+    grow((void **)&st->groups, &st->group_capacity, st->group_count + groups, sizeof(busy_group_t));
+    for (int g = 0; g < groups; g++) {
+        busy_group_t *group = &st->groups[st->group_count++];
+        int halves = known ? st->layout_halves[g] : 0;
+        int64_t buffer_free = st->group_sent[0];
+        group->arrived = a->cycle;
+        group->started = m->beat_first;
+        group->loaded = beat_edge(st, count, position < total ? 2 + position / 4 : count - 1);
+        group->unblocked = buffer_free > group->started ? buffer_free : group->started;
+        group->freeable = buffer_free > group->arrived ? buffer_free : group->arrived;
+        group->words = words;
+        if (halves) {
+            st->group_sent[0] = st->group_sent[1];
+            st->group_sent[1] = beat_edge(st, count, 2 + (position + halves - 1) / 4);
         }
-        for (int k = 0; k < count; k++) {
-            st->beats_all[st->beats_all_count++] = st->event_beats[k];
-            if (records) st->beats_records[st->beats_records_count++] = st->event_beats[k];
-        }
-        if (records) {
-            grow((void **)&st->record_prefix, &st->record_capacity, st->record_count + 1,
-                 sizeof(int64_t));
-            st->record_prefix[st->record_count] =
-                (st->record_count ? st->record_prefix[st->record_count - 1] : 0) + b->size;
-            st->record_count++;
-        }
+        position += halves;
     }
 }
 
@@ -3014,10 +3108,15 @@ static void status_reset(eb_model *m) {
     st->accepts_seen = 0;
     st->base_cycle = 0;
     st->accepts_resolved = 0;
-    st->beats_all_count = 0;
-    st->beats_records_count = 0;
-    st->event_beat_count = 0;
+    st->last_run = -1;
+    st->item_count = 0;
+    st->queued_total = 0;
+    st->runs_total = 0;
     st->record_count = 0;
+    st->group_count = 0;
+    st->group_sent[0] = st->group_sent[1] = 0;
+    st->layout_accept = -1;
+    st->event_beat_count = 0;
     st->t0_first_rows = INT64_MAX;
     st->t0_settled = INT64_MAX;
     st->busy_config = (uint32_t)(m->slices * 512 * 3 / 4) | (12u << 16);
