@@ -2566,26 +2566,27 @@ static void status_event(eb_model *m) {
     r->item = st->item_count - 1;
     st->record_count++;
 
-    /* A group is loaded before the beat with its first halfword leaves (the trailer when no later
-     * group of the event has any). It needs one of the two record buffers, which the group with
-     * halfwords two before it holds until the beat with its last halfword leaves. */
+    /* The load of a group may still run while its first beats leave, so it is only sure to be
+     * done once the beat with its last halfword has left (the trailer for a group with none).
+     * The load needs one of the two record buffers, which the group with halfwords two before it
+     * holds until the beat with its last halfword leaves. */
     int known = st->layout_accept == index;
-    int total = 0, position = 0;
-    for (int g = 0; known && g < groups; g++) total += st->layout_halves[g];
+    int position = 0;
     grow((void **)&st->groups, &st->group_capacity, st->group_count + groups, sizeof(busy_group_t));
     for (int g = 0; g < groups; g++) {
         busy_group_t *group = &st->groups[st->group_count++];
         int halves = known ? st->layout_halves[g] : 0;
         int64_t buffer_free = st->group_sent[0];
+        int64_t sent = halves ? beat_edge(st, count, 2 + (position + halves - 1) / 4) : trailer;
         group->arrived = a->cycle;
         group->started = m->beat_first;
-        group->loaded = beat_edge(st, count, position < total ? 2 + position / 4 : count - 1);
+        group->loaded = sent;
         group->unblocked = buffer_free > group->started ? buffer_free : group->started;
         group->freeable = buffer_free > group->arrived ? buffer_free : group->arrived;
         group->words = words;
         if (halves) {
             st->group_sent[0] = st->group_sent[1];
-            st->group_sent[1] = beat_edge(st, count, 2 + (position + halves - 1) / 4);
+            st->group_sent[1] = sent;
         }
         position += halves;
     }
