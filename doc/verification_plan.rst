@@ -236,8 +236,8 @@ Test cases
    * - ``random_busy``, ``pedestal_busy``
      - the ``random`` and ``pedestal`` runs again (``+STATUS_BUSY=1``), with
        busy compared on every edge after the first 128 crossings where the
-       level and queue rules settle it; the busy level is drawn below half an
-       event so that it switches while each event streams out
+       level, queue and run FIFO rules settle it; the busy level is drawn below
+       half an event so that it switches while each event streams out
      - FN-RO-05
    * - ``rate_meter``
      - rate meters at thresholds 0, 1, 300 and 1023 with gates of 1, 2, 1 (as 0)
@@ -309,15 +309,24 @@ few crossings after the read.
        crossing of the interface example); 0 while the ring may still be
        recording
    * - busy
-     - high where the held and reserved beats are surely at least the level or
-       the queue surely holds at least the queue setting, low where neither can
-       hold, each for 9 edges running (busy may lag its conditions by 8 edges);
-       a new BUSY_CONFIG may apply anywhere in the commit hold-off
+     - high where the derandomizer fill is surely at least the level, the queue
+       surely holds at least the queue setting or a run surely waits, low where
+       none of them can hold, each for 9 edges running (busy may lag its
+       conditions by 8 edges); a new BUSY_CONFIG applies from the commit
+       crossing
 
-The held beats are bounded from the stream: an event counts as reserved from
-its first valid beat at the latest and from its accept at the earliest, and an
-accept with records cannot have left the queue while the events before it and
-its own would overfill the derandomizer.
+The fill is bounded from the stream in derandomizer words. An event with
+records reserves its groups from its first valid beat at the latest and from
+its accept at the earliest. A group surely leaves the count once the beat with
+its last halfword has left, because the output stage may still be loading it
+while its first beats go out. It surely stays in the count while two earlier
+groups still have halfwords waiting, because both record buffers are then in
+use.
+
+A queue entry or run surely still waits when the derandomizer cannot yet have
+had room for it, or when it lies more than 18 items beyond the last completed
+one. That is the output stage, the 16 descriptor slots and one more, because
+the output stage may let go of an item while its trailer waits for the port.
 
 Formal proofs (``make formal``) cover IV-01 on ``eb_decide``, IV-02 on
 ``eb_accept_queue`` with a four-deep queue, and IV-03 on ``eb_frame`` with four
