@@ -35,9 +35,26 @@ core_utilization.default := 45
 core_utilization.eb_tag_chain := 12
 core_utilization.eb_timing := 18
 core_utilization.eb_align := 15
-core_utilization.eb_readout := 20
 
+# eb_readout has its macros placed in columns by readout_macros.tcl, on a
+# die sized for those columns.
+die_area.eb_readout := 0 0 284 258
+core_area.eb_readout := 2 2 282 256
+macro_placement.eb_readout := $(SYN_DIR)readout_macros.tcl
+place_pins_args.eb_readout := -exclude left:* -exclude right:*
+
+ifneq ($(die_area.$(DESIGN_NAME)),)
+export DIE_AREA = $(die_area.$(DESIGN_NAME))
+export CORE_AREA = $(core_area.$(DESIGN_NAME))
+else
 export CORE_UTILIZATION ?= $(or $(core_utilization.$(DESIGN_NAME)),$(core_utilization.default))
+endif
+ifneq ($(macro_placement.$(DESIGN_NAME)),)
+export MACRO_PLACEMENT_TCL = $(abspath $(macro_placement.$(DESIGN_NAME)))
+endif
+ifneq ($(place_pins_args.$(DESIGN_NAME)),)
+export PLACE_PINS_ARGS = $(place_pins_args.$(DESIGN_NAME))
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
