@@ -15,10 +15,11 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_HOME)/asap7/l
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_HOME)/asap7/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# The macros have a hundred or more pins on one edge, on M4. With a halo of
-# 2 um the router left spacing and end-of-line faults at those pins
-# (eb_align), which 10 um cleared.
+# The macros have a hundred or more pins on one edge, on M4. The macro
+# placer keeps cells 10 um off that edge, and macro_pin_edges.tcl keeps M3
+# and M5 wires off it, so that the router reaches the pins on M4 alone.
 export MACRO_PLACE_HALO = 10 10
+export POST_MACRO_PLACE_TCL = $(abspath $(SYN_DIR)macro_pin_edges.tcl)
 
 # Slow corner for optimisation, and both corners for timing. The macro
 # models have one corner only, so they serve in both.

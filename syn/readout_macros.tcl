@@ -102,32 +102,6 @@ set ram_bottom [expr {floor(($core_top - $ram_height) / 0.048) * 0.048}]
 place_macro -macro_name [lindex $rams 0] -location [list $ram_edge_left $ram_bottom] -orientation R0
 place_macro -macro_name [lindex $rams 1] -location [list $ram_right_x $ram_bottom] -orientation MY
 
-# The macros' M4 supply straps end 48 nm inside the pin edge and are wide
-# enough to need 72 nm to any other M4 shape. A via dropped onto M4 right at
-# the edge, in front of a strap, cannot be mended by the router, so we keep
-# M3 and M5 wires out of a thin strip along each pin edge. The pins are then
-# reached on M4 from outside, as their tracks run.
-set strip_out [ord::microns_to_dbu 0.15]
-set strip_in [ord::microns_to_dbu 0.1]
-set tech [ord::get_db_tech]
-foreach name [concat $regfiles $rams] {
-  set inst [$block findInst $name]
-  set box [$inst getBBox]
-  if {[$inst getOrient] eq "R0"} {
-    set edge [$box xMin]
-    set outside [expr {$edge - $strip_out}]
-    set inside [expr {$edge + $strip_in}]
-  } else {
-    set edge [$box xMax]
-    set outside [expr {$edge + $strip_out}]
-    set inside [expr {$edge - $strip_in}]
-  }
-  foreach layer {M3 M5} {
-    odb::dbObstruction_create $block [$tech findLayer $layer] \
-      [expr {min($outside, $inside)}] [$box yMin] [expr {max($outside, $inside)}] [$box yMax]
-  }
-}
-
 # Cells keep a little further off the pin edges than the cut rows alone
 # would hold them, so that the pins can fan out. The blockages are soft,
 # like the halos of the macro placer, so that repair can still use the room.
