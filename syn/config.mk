@@ -62,5 +62,11 @@ export PLACE_DENSITY ?= 0.60
 
 # timing repair
 export SETUP_SLACK_MARGIN = 0
-export HOLD_SLACK_MARGIN = 5
+# The pipeline memory macros of eb_readout get their clock some 230 ps
+# before the copy engine registers that capture their read data.
+# With the margin of 5 ps, extraction after routing left one of those paths
+# 0.5 ps short of hold at WC, so that unit keeps a wider margin.
+hold_slack_margin.default := 5
+hold_slack_margin.eb_readout := 15
+export HOLD_SLACK_MARGIN = $(or $(hold_slack_margin.$(DESIGN_NAME)),$(hold_slack_margin.default))
 export TNS_END_PERCENT = 100
