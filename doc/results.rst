@@ -357,8 +357,10 @@ Implementation
 --------------
 
 ``make synth`` synthesizes both builds at the ASAP7 slow corner with the RAM
-macros as black boxes. ``make pnr`` lays out the units one by one, because the
-small build alone is far past 40,000 cells.
+macros as black boxes. The small build is also synthesized by ``make pnr`` for
+its gate-level reset run, which gives the figures of its row below. The large
+build was not synthesized again after the run FIFO of the accept queue grew to
+64 entries, so its row is from an earlier ``make synth`` run.
 
 .. list-table::
    :header-rows: 1
@@ -368,29 +370,239 @@ small build alone is far past 40,000 cells.
      - Area
      - Macros
      - Setup slack at 1,667 ps
-   * - large (``make synth``)
+   * - large (``make synth``, earlier run, run FIFO of 4)
      - 682,342 (203,876)
      - 171,592 um²
      - 8 fakeram7_256x256, 1 fakeram7_256x32, 176 fakeregfile_128x64
      - 0 ps (met), estimate of the layout by synthesis
-   * - small (``make synth``)
-     - 196,446 (61,048)
-     - 47,426 um²
+   * - small (``make pnr``)
+     - 207,446 (65,032)
+     - 49,201 um²
      - 2 fakeram7_256x256, 1 fakeram7_256x32, 44 fakeregfile_128x64
-     - 10 ps (met), same estimate
+     - 1 ps (met), same estimate
 
-The worst paths of the large build run from ``rst_n`` to the output lanes,
-which are gated by the reset so that they are zero in every reset cycle, then
-through the filter adder tree.
+The worst paths of both builds run from ``rst_n`` to the output lanes, which
+are gated by the reset so that they are zero in every reset cycle. In the
+large build they then run through the filter adder tree.
 
-``make pnr`` was run on every unit. Twelve units (``eb_timing``,
-``eb_tag_chain``, ``eb_align``, ``eb_ped``, ``eb_fir``, ``eb_peak``, ``eb_sat``,
-``eb_decide``, ``eb_cal``, ``eb_sum``, ``eb_frame``, ``eb_regs``) routed with no
-unrouted net and no DRC violation, met setup and hold at both corners (worst
-routed setup slack 233 ps at WC in ``eb_fir``, worst hold slack 2.4 ps at BC in
-``eb_frame``), passed equivalence of the routed netlist and left reset with
-every control output known. ``eb_readout`` did not route (see the known issues),
-so ``make pnr`` fails.
+Layout
+~~~~~~
+
+The small build is far past 40,000 cells, so ``make pnr`` lays it out unit by
+unit, every unit from ``syn/config.mk`` and ``syn/eb_top.sdc``. The slice units
+and ``eb_timing`` take their default parameters, and the chip-level units take
+those of the small build (``NUM_SLICES=4``). ``eb_slice`` is laid out whole,
+and its parts from ``eb_align`` to ``eb_cal`` also on their own. The spy and
+playback memories have no layout of their own.
+
+In the table, cells and registers are those of synthesis, and the cell area is
+that of the routed design without the macros. The slacks are those of the
+routed design with extracted parasitics at the slow (WC) and fast (BC)
+corners. Equivalence is that of the routed netlist with the RTL, and reset is
+the gate-level reset run of the synthesized netlist. Every figure comes from
+a run on 20 December 2026 on the RTL with the run FIFO of 64 entries: the row
+of ``eb_readout`` from ``make pnr PNR_RUNS=eb_readout``, the others from one
+full ``make pnr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (registers)
+     - Cell area um²
+     - WC setup / hold ps
+     - BC setup / hold ps
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Reset
+   * - ``eb_timing``
+     - 3,406 (1,048)
+     - 975
+     - 305.5 / 31.4
+     - 412.1 / 8.6
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_tag_chain``
+     - 13,110 (4,352)
+     - 2,170
+     - 274.6 / 42.4
+     - 406.1 / 8.5
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_align``
+     - 1,738 (446)
+     - 575
+     - 454.8 / 20.3
+     - 748.4 / 9.5
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_ped``
+     - 6,450 (1,874)
+     - 1,009
+     - 403.6 / 42.6
+     - 777.6 / 8.2
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_fir``
+     - 11,249 (3,197)
+     - 1,802
+     - 232.9 / 41.8
+     - 800.8 / 8.9
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_peak``
+     - 2,578 (799)
+     - 421
+     - 448.8 / 46.0
+     - 782.3 / 13.6
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_sat``
+     - 4,645 (1,690)
+     - 813
+     - 617.7 / 38.2
+     - 868.8 / 7.8
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_decide``
+     - 3,660 (1,105)
+     - 598
+     - 418.0 / 29.9
+     - 762.0 / 13.2
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_cal``
+     - 4,752 (1,552)
+     - 791
+     - 258.6 / 34.6
+     - 794.7 / 8.3
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_slice``
+     - 35,601 (10,881)
+     - 7,421
+     - 146.7 / 33.2
+     - 642.6 / 2.8
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_sum``
+     - 1,740 (463)
+     - 279
+     - 282.6 / 17.8
+     - 687.6 / 10.0
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_frame``
+     - 4,875 (2,100)
+     - 1,057
+     - 235.1 / 36.3
+     - 383.0 / 3.3
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_readout``
+     - 37,882 (12,917)
+     - 22,621
+     - 4.7 / 15.8
+     - 278.1 / 14.0
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_regs``
+     - 8,337 (2,719)
+     - 1,417
+     - 286.4 / 48.2
+     - 401.8 / 10.7
+     - 0
+     - 0
+     - pass
+     - pass
+
+Every unit routes with no unrouted net and no DRC violation, meets setup and
+hold at both corners, is proved equal to its RTL and leaves reset with every
+control output known. The reset run of the small build as a whole passes as
+well. The worst slacks are 4.7 ps of setup at WC in ``eb_readout``, on the path
+from ``tag_0`` through the age adder of the copy engine, and 2.8 ps of hold at
+BC in ``eb_slice``.
+
+In the full run ``eb_readout`` missed hold at WC by 0.5 ps, on a path from a
+pipeline memory macro to the copy engine. The macros get their clock about
+230 ps before the copy engine registers do, and their read data then arrives
+just after the hold time. With the hold margin of repair raised from 5 to
+15 ps for this unit alone, the repair inserted 10,576 hold buffers, and the
+setup slack at WC fell from 51.4 to 4.7 ps.
+
+Macros of the readout
+~~~~~~~~~~~~~~~~~~~~~
+
+``eb_readout`` holds 32 fakeregfile_128x64 (the pipeline memory) and 2
+fakeram7_256x256 (the derandomizer). Each macro has all its signal pins on one
+vertical edge, on M4, at a pitch of 144 nm. Left to the macro placer of the
+flow, the macros were packed over the lower part of the core with channels of
+about 10 um, and many pin edges faced the back of the next macro. The earlier
+attempts ended at 2,396 violations (10 um halo, 20 % utilization) and 2,560
+(20 um halo, 12 %). We ran the first one again and stopped it in the fifth
+pass of the router, at 1,869 violations. Of these, 1,845 lay within 0.3 um of a
+pin edge, 1,733 of them M4 spacing to a fixed shape, and 15 of the 32 register
+files had 80 to 193 each.
+
+The fixed shapes are the macros' own supply straps. They are 96 nm wide, lie
+every 384 nm on M4 and end 48 nm inside the pin edge, and a shape that wide
+needs 72 nm to any other M4 shape. The markers lie between the pin edge and
+the strap ends, on the pins' own tracks and on the tracks in front of the
+straps. A wire that runs on a pin's own track and ends on the pin is accepted,
+but a via or a wire end on M4 in front of a strap is not, and the router cannot
+move it. In ``eb_align``, whose one macro faces open rows, the pins we looked
+at were all reached on M4 from outside, and that unit routed clean.
+
+We now place the readout macros with ``syn/readout_macros.tcl``, in six
+columns whose pin edges face three cell regions. One column lines each side of
+the core, and two pairs stand back to back between the regions, with the two
+RAMs at the top of the second pair. Macros in a column are 2.4 um apart. Each
+pin edge lies halfway between two pairs of M5 supply stripes (pitch 5.4 um),
+so that none of the stripes' vias onto the straps comes near the pins. Cells
+keep 4 um off a pin edge (a soft blockage) besides the rows that the
+platform cuts 2 um round every macro, and the macro power grid is the
+platform's (halo 2 um, M4 straps joined to the M5 stripes). Because columns
+line the left and right edges, the readout's pins are on the top and bottom
+edges. The die is 284 by 258 um, a core of 71,048 um² of which the cells take
+32 % after repair, where the first attempt had 93,680 um² at 20 %.
+
+For every unit with macros, ``syn/macro_pin_edges.tcl`` runs after macro
+placement and blocks M3 and M5 in a strip from 0.15 um outside to 0.1 um
+inside each pin edge, so that the pins can only be reached on M4, along their
+own tracks. The whole slice needed it as well. Its three macros are
+placed by the flow, and before the strips were added the router's report held
+331 violations, all at the pin edges of the align and playback memories (305
+of them M4 spacing to the straps), when we stopped that run. The first
+deliberate placement of the readout, on the RTL with the run FIFO of 4, routed
+with no violation with the strips in its own script, and the final layout
+took 6 minutes on four cores.
 
 Verification runs
 -----------------
