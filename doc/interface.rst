@@ -637,8 +637,8 @@ run stands for consecutive accepts that share one ECR count, test-pulse flag
 and set of stamped readout settings. It holds the event number and ECR count of
 its first accept, a count of 1 to 65535, the test-pulse flag, the stamped
 settings and the accept-lost flag. The accepts of a run carry the numbers from
-the first number on, one each. A run never holds event number 0, so its numbers
-never wrap.
+the first number on, one each. Only the first accept of a run can have event
+number 0, so the numbers of a run never wrap.
 
 Each accept is handled in the order of arrival, by the first rule that applies:
 
@@ -690,14 +690,21 @@ Queue entries, runs and descriptor slots
 
 The copy engine takes the waiting items in accept order. A queued accept is
 taken once the derandomizer has room for its whole event and one of the 16
-descriptor slots is free; a run is taken once a descriptor slot is free, and
+descriptor slots is free. A run is taken once a descriptor slot is free, and
 leaves as its events one after the other. The queue entry or run entry is freed
-when the item is taken, and the descriptor slot when the last event of the item
-has sent its trailer beat. The number of cycles between room appearing and the
-take is not fixed by this document, so when the stream moves, which accept of a
-burst is the first to overflow is free within these rules. With ``m_axis_tready``
-held low and the derandomizer and descriptor slots full, the queue takes exactly
-the next accepts up to 16 entries and the one after them overflows.
+when the item is taken. The output stage then takes the items from the
+descriptor slots in order, one at a time, and the slot is freed when the output
+stage takes its item, before the item's first header beat. The output stage
+holds that item until the trailer beat of its last event.
+
+The number of cycles between room appearing and the take is not fixed by this
+document, so when the stream moves, which accept of a burst is the first to
+overflow is free within these rules. When ``m_axis_tready`` is held low from an
+idle readout, the output stage takes the first accept, the descriptor slots take
+the next 16 as long as the derandomizer has room for them, and the queue takes
+the next 16. The accept after them overflows. For example, with window 5 and no
+zero suppression in the small build (93 beats an event), the 34th accept is the
+first to overflow.
 
 Reset
 ^^^^^
@@ -828,6 +835,20 @@ valid hold until ``m_axis_tready`` is high. ``busy`` is high when any holds:
 * the derandomizer holds or has reserved at least ``BUSY_CONFIG.level`` beats,
 * the accept queue holds at least ``BUSY_CONFIG.queue`` entries,
 * the run FIFO holds at least one run.
+
+The derandomizer fill is counted in its own words, 8 beats a word in the small
+build and 16 in the large, not in beats still to leave the port. When the copy
+engine takes an accept with records it reserves ``W + 1`` words for every group
+of two slices (four in the large build), whether or not zero suppression later
+drops records. Empty events reserve nothing. The output stage frees the
+``W + 1`` words of a group when it has loaded them into one of its two record
+buffers, so the group being sent and the next one can be out of the count while
+their beats still wait for the port. For example, an event with window 5 in the
+small build counts 96 beats when taken, 48 once its first group is loaded and
+0 once its second is, while most of its 93 beats are still to be sent.
+
+``busy`` follows a change of these conditions within 8 cycles. A committed
+BUSY_CONFIG applies from ``T0(B)`` of the commit crossing ``B``.
 
 ``busy`` is advisory. Accepts that arrive while it is high are handled like any
 other.

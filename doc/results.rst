@@ -615,10 +615,21 @@ Verification runs
    * - ``make coverage``
      - line 99.8 %, branch 98.8 % of the RTL (minimum 90 %)
    * - ``make formal``
-     - 7 checks pass, 1 fails as a listed known issue
+     - 15 checks pass
    * - ``make mutants``
      - 30 rows: 25 killed, 3 proved equivalent by a miter proof from reset, 2
        waived with reasons
+
+IV-02 is proved without a bound across the readout in two halves, the accept
+queue and copy engine (``formal.eb_readout_front.prove``, 33 s) and the output
+stage (``formal.eb_event_out.prove``, 15 s), both by k-induction of depth 1.
+TVALID, TDATA and TLAST holding until TREADY is proved on ``eb_readout``
+itself. The end-to-end properties on ``eb_readout`` are checked to depth 18
+only (152 s), and a picked accept reaches its trailer there in 12 cycles. A
+single proof over the whole readout was tried and gave no answer in 10
+minutes, so it is not part of ``make formal``. The ECR wrap check of the accept
+queue passes since runs check the event number. Times are wall times of one
+``make formal`` run with two checks at a time on a loaded machine.
 
 The three equivalent mutants (m22, m23 and m26) were not proved by eqy, which
 compares next-state logic and so cannot show a reset value that is overwritten
@@ -643,11 +654,6 @@ Known issues
        violations at their pins. Two attempts: 2,396 violations left with a
        10 um halo at 20 % utilization, 2,560 with a 20 um halo at 12 %. A
        placement of the pipeline memory macros by hand is the next step.
-   * - ECR count wrap onto an open overflow run
-     - An accept that arrives exactly 256 ECRs after an overflow run opened,
-       with the queue still full, joins that run and leaves under the wrong
-       event number (``formal.eb_accept_queue.ecr_wrap``). The fix is to extend
-       a run only when the accept's number follows the run's last number.
    * - Whole-block layout
      - Not run: the small build is 196,446 cells, so the layout is taken unit
        by unit.
@@ -655,10 +661,20 @@ Known issues
      - Ready, valid, ``irq`` and the output lanes are gated by ``rst_n`` so that
        no transfer is taken in the first reset cycle. This gives port-to-port
        paths from ``rst_n``, which set the worst slack of the large build.
-   * - Not checked at the top level
-     - PED_VALUE, PED_AVERAGE, RATE and SPY_DATA reads, and busy after the first
-       128 crossings, are not compared with the model in the top-level tests.
-       The pedestal, rate meter and spy are checked in their unit tests.
+   * - Busy does not follow the level rule
+     - ``random_busy`` and ``pedestal_busy`` fail on both builds. With one event
+       on its way out, busy drops when about 43 to 50 beats of it are still
+       held, whatever the level (13, 28, 39 and 91 were seen). At the lower
+       levels busy is therefore low while more than the level is held, and at a
+       level of 91 it stays high while fewer than 91 beats are held.
+   * - Status timing left open
+     - The interface does not give the cycle at which a tracker update, a gate
+       copy, a spy trigger or a busy condition shows, so the model accepts a
+       window (see the verification plan, Status reads and busy). Not compared
+       at the top level: RATE saturation at 65535 (a gate of 65,536 crossings),
+       the first gate after reset and gates next to a RATE_CONFIG commit, spy
+       arm and trigger in one write, and busy in the hold-off of a BUSY_CONFIG
+       commit.
    * - Readout rate at small windows
      - Without zero suppression, windows of 1 and 2 samples send 0.5 and 0.75
        beats per cycle, because the record stage makes one record per cycle.

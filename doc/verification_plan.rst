@@ -155,7 +155,8 @@ Test cases
    * - ``random``
      - constrained-random pulses, settings, skews, parity errors, lane loss,
        ECRs, flag clears, accepts and TREADY, and a reset with an AXI access and
-       an accept in the first cycle after it
+       an accept in the first cycle after it; PED_VALUE and PED_AVERAGE reads,
+       and SPY_DATA reads of sample rings frozen by ``COMMAND.spy``
      - all FN, FN-RS-01
    * - ``reset``
      - resets at random points in traffic
@@ -197,6 +198,31 @@ Test cases
      - TREADY held low while accepts continue: runs, full run FIFO, lost and
        data-lost events, counters, interrupt, clears
      - FN-RO-03, FN-RO-04, IV-02
+   * - ``overflow_fill``
+     - TREADY held low from an idle readout, twice: the output stage, the
+       descriptor slots and the queue take exactly 33 accepts and the 34th
+       overflows
+     - FN-RO-03
+   * - ``overflow_alternate``
+     - queue full, 24 test-pulse accepts from the sequencer each between
+       physics accepts (some in the cycle of the internal accept), a request
+       while the sequence runs: 49 runs, nothing lost
+     - FN-RO-03, FN-TM-03
+   * - ``overflow_ecr_wrap``
+     - an open run, then 256 ECRs (and once 256 with the accept in the cycle
+       of the last): the accept starts a run of its own with number 0
+     - FN-RO-03, IV-02
+   * - ``overflow_commit``
+     - readout settings committed and ECRs while runs wait, accepts in the
+       last cycle before and the first cycle of the commit crossing, clamped
+       settings in the header
+     - FN-RO-03, FN-RG-02
+   * - ``overflow_limit``
+     - 64 runs waiting: accepts that can join the newest run still do (also
+       after a commit of the same stamped settings), a lost test-pulse accept,
+       lost accepts after it, the pending flag after a sticky clear,
+       LOST_COUNT, and busy from the run FIFO alone
+     - FN-RO-03, FN-RO-04
    * - ``test_pulse``
      - test-pulse sequences and their internal accepts
      - FN-TM-03
@@ -204,8 +230,20 @@ Test cases
      - register map, reset values, access types, clamping
      - FN-RG-01
    * - ``pedestal``
-     - pedestal tracker through the block
+     - pedestal tracker through the block, with PED_VALUE and PED_AVERAGE reads
+       of random channels in every orbit and SPY_DATA reads of result rings
      - FN-PD-01
+   * - ``random_busy``, ``pedestal_busy``
+     - the ``random`` and ``pedestal`` runs again (``+STATUS_BUSY=1``), with
+       busy compared on every edge after the first 128 crossings where the
+       level and queue rules settle it; the busy level is drawn below half an
+       event so that it switches while each event streams out
+     - FN-RO-05
+   * - ``rate_meter``
+     - rate meters at thresholds 0, 1, 300 and 1023 with gates of 1, 2, 1 (as 0)
+       and 3 orbits, every channel's RATE read in every orbit once whole gates
+       have passed since the commit
+     - FN-RG-01
    * - ``playback``
      - playback memory loaded over AXI4-Lite and committed
      - FN-AL-03
@@ -237,11 +275,102 @@ Test cases
 
 The skew sweep with the collision assertion (R4) and the bunch-pattern cases
 (R3) run in the ``align`` and ``timing`` unit tests, and the top-level tests
-draw random skews. The spy memory is tested in the ``spy`` unit test only.
+draw random skews. Arm and trigger in one write and the accept and test-pulse
+triggers of the spy are tested in the ``spy`` unit test only.
+
+Status reads and busy
+~~~~~~~~~~~~~~~~~~~~~
+
+The interface fixes what PED_VALUE, PED_AVERAGE, RATE, SPY_DATA and busy show
+but not the cycle in which a change becomes visible, so the model checks each
+of them against every value that an allowed timing gives. It does so once the
+crossings around the access have been processed, so a mismatch is printed a
+few crossings after the read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Accepted by the model
+   * - PED_VALUE, PED_AVERAGE
+     - ``p`` or ``a`` before or after the update of any crossing from 6
+       crossings before the AR handshake to the crossing of the R handshake
+   * - RATE
+     - the count of a gate of whole orbits, with one latency of 0 to 15
+       crossings between a crossing and the boundary that closes its gate, and
+       one phase of the gate grid after each change of gate length; the latency
+       and phase are narrowed by every read and must fit all of them. A gate is
+       copied between its boundary and 11 crossings later. Gates that start
+       within the longer of the old and new gate length after a RATE_CONFIG
+       commit, a forced crossing 0 or a reset are not compared
+   * - SPY_DATA
+     - a trigger by command or accept marks the crossing shown 6 cycles before
+       to 15 cycles after the edge that sees it (``tp_fire`` marks exactly the
+       crossing of the interface example); 0 while the ring may still be
+       recording
+   * - busy
+     - high where the held and reserved beats are surely at least the level or
+       the queue surely holds at least the queue setting, low where neither can
+       hold, each for 9 edges running (busy may lag its conditions by 8 edges);
+       a new BUSY_CONFIG may apply anywhere in the commit hold-off
+
+The held beats are bounded from the stream: an event counts as reserved from
+its first valid beat at the latest and from its accept at the earliest, and an
+accept with records cannot have left the queue while the events before it and
+its own would overfill the derandomizer.
 
 Formal proofs (``make formal``) cover IV-01 on ``eb_decide``, IV-02 on
-``eb_accept_queue`` with a four-deep queue, and IV-03 on ``eb_frame`` with four
-slices. The same properties are bound as concurrent SVA in every simulation.
+``eb_accept_queue`` with a four-deep queue and across the whole readout, and
+IV-03 on ``eb_frame`` with four slices. The same properties are bound as
+concurrent SVA in every simulation.
+
+IV-02 across the readout
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The readout proof uses the smallest build that ``eb_readout`` elaborates
+(``NUM_SLICES = 2``), a four-deep queue and a four-deep run FIFO. The pipeline
+memory and derandomizer read data are free values and TREADY is free. Accepts
+are numbered as the timing unit numbers them, and their stamped settings are
+limited to the values left after clamping. The inputs that steer the copy
+engine's choices (crossing index, reset history, derandomizer room) are free as
+well, so every mix of copied, data-lost and overflow events is covered.
+
+A proof over the whole of ``eb_readout`` at once did not finish: k-induction
+had to sum run counts over the queue and the 16 descriptor slots, and the
+solver gave no answer within 10 minutes. We therefore split the readout at the
+descriptor interface between the copy engine and the output stage, where every
+item of accept order becomes one descriptor:
+
+* ``eb_readout_front`` (accept queue and copy engine, wired as in
+  ``eb_readout``): every admitted accept reaches exactly one descriptor, in
+  accept order, with its own event number, ECR count, crossing (zero for a
+  run) and stamped settings, and a run's descriptor counts exactly the accepts
+  that joined it. No descriptor is pushed without an item in flight, and at
+  most ``QUEUE_DEPTH + RUN_DEPTH + 1`` items are in flight.
+* ``eb_event_out`` (descriptor FIFO, sequencer and packer): every descriptor
+  leaves, in push order, as its count of events, and event ``k`` of a
+  descriptor carries the first number plus ``k`` in header beat 0 and the
+  trailer, with the ECR count, crossing, settings, overflow and test-pulse
+  flags. No trailer leaves without an event taken, at most 65,537 events are
+  taken and not yet sent, and a trailer always follows two header beats.
+
+The watched accept (or descriptor, and event within it) is picked by the
+solver, so each proof holds for all of them. It is followed by the number of
+items or events ahead of it, so wrapped event numbers and ECR counts do not
+matter. Each half assumes of the other only what the other proves: the back
+half assumes that every push of an earlier cycle found a free slot and was well
+formed (count not zero, one unless a run, a run neither data-lost nor with a
+crossing), and the front half assumes that a free slot stays free until a push
+and after reset. The back half assumes it only of earlier cycles, so the two
+proofs do not rest on each other in the same cycle, and together they give the
+property from the accept input to the trailer beat.
+
+Two more checks run on ``eb_readout`` itself: an unbounded proof that TVALID,
+TDATA and TLAST hold until TREADY, and a bounded check of depth 18 of the
+end-to-end properties, which only cross-checks the wiring between the halves.
+The simulation checker (``dv/sva/eb_readout_order_checker.sv``) states the
+same properties for every accept and every descriptor, against lists of the
+stamps in flight.
 
 Target definitions
 ------------------
