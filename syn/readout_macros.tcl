@@ -18,7 +18,8 @@ set core_top [ord::dbu_to_microns [$core yMax]]
 set stack_gap 2.4
 
 # M5 supply stripes run over the macros and drop vias onto their M4 supply
-# straps. We keep each pin edge halfway between two stripe pairs, so no via
+# straps. A stripe pair takes 0.3 to 0.612 um past the core edge in every
+# 5.4 um, and we keep each pin edge halfway between two pairs, so no via
 # lands next to the signal pins.
 set stripe_pitch 5.4
 set pin_edge_phase 3.156
@@ -65,7 +66,7 @@ set ram_pair_span [expr {ceil((2 * $ram_width) / $stripe_pitch) * $stripe_pitch}
 set ram_edge_left [pin_edge [expr {$pair_b - $ram_pair_span / 2.0}]]
 set ram_right_x [expr {$ram_edge_left + $ram_pair_span - $ram_width}]
 
-proc place_column {names x orient width height bottom} {
+proc place_column {names x orient height bottom} {
   global stack_gap
   set y $bottom
   foreach name $names {
@@ -89,12 +90,12 @@ if {$core_bottom + $column_height > $core_top} {
 }
 
 # R0 has the pins on the left edge, MY on the right.
-place_column $left_column [expr {$edge_0 - $regfile_width}] MY $regfile_width $rf_height $core_bottom
-place_column $pair_a_left $edge_1 R0 $regfile_width $rf_height $core_bottom
-place_column $pair_a_right $pair_a MY $regfile_width $rf_height $core_bottom
-place_column $pair_b_left $edge_3 R0 $regfile_width $rf_height $core_bottom
-place_column $pair_b_right $pair_b MY $regfile_width $rf_height $core_bottom
-place_column $right_column $edge_5 R0 $regfile_width $rf_height $core_bottom
+place_column $left_column [expr {$edge_0 - $regfile_width}] MY $rf_height $core_bottom
+place_column $pair_a_left $edge_1 R0 $rf_height $core_bottom
+place_column $pair_a_right $pair_a MY $rf_height $core_bottom
+place_column $pair_b_left $edge_3 R0 $rf_height $core_bottom
+place_column $pair_b_right $pair_b MY $rf_height $core_bottom
+place_column $right_column $edge_5 R0 $rf_height $core_bottom
 
 # Snap down to the M4 pitch, so the snapping of place_macro keeps the RAMs
 # inside the core.
