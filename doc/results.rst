@@ -400,9 +400,10 @@ that of the routed design without the macros. The slacks are those of the
 routed design with extracted parasitics at the slow (WC) and fast (BC)
 corners. Equivalence is that of the routed netlist with the RTL, and reset is
 the gate-level reset run of the synthesized netlist. Every figure comes from
-a run on 20 December 2026 on the RTL with the run FIFO of 64 entries: the row
-of ``eb_readout`` from ``make pnr PNR_RUNS=eb_readout``, the others from one
-full ``make pnr``.
+one full run of ``make pnr`` on 20 December 2026, on the RTL with the run FIFO
+of 64 entries, which passed with all 14 layouts, 14 equivalence checks and 15
+reset runs. An earlier ``make pnr PNR_RUNS=eb_readout`` with the same settings
+gave the same row for ``eb_readout``.
 
 .. list-table::
    :header-rows: 1
@@ -550,7 +551,7 @@ well. The worst slacks are 4.7 ps of setup at WC in ``eb_readout``, on the path
 from ``tag_0`` through the age adder of the copy engine, and 2.8 ps of hold at
 BC in ``eb_slice``.
 
-In the full run ``eb_readout`` missed hold at WC by 0.5 ps, on a path from a
+In a first full run ``eb_readout`` missed hold at WC by 0.5 ps, on a path from a
 pipeline memory macro to the copy engine. The macros get their clock about
 230 ps before the copy engine registers do, and their read data then arrives
 just after the hold time. With the hold margin of repair raised from 5 to
