@@ -15,10 +15,11 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_HOME)/asap7/l
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_HOME)/asap7/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# The macros have a hundred or more pins on one edge, on M4. With a halo of
-# 2 um the router left spacing and end-of-line faults at those pins
-# (eb_align), which 10 um cleared.
+# The macros have a hundred or more pins on one edge, on M4. The macro
+# placer keeps cells 10 um off that edge, and macro_pin_edges.tcl keeps M3
+# and M5 wires off it, so that the router reaches the pins on M4 alone.
 export MACRO_PLACE_HALO = 10 10
+export POST_MACRO_PLACE_TCL = $(abspath $(SYN_DIR)macro_pin_edges.tcl)
 
 # Slow corner for optimisation, and both corners for timing. The macro
 # models have one corner only, so they serve in both.
@@ -35,14 +36,37 @@ core_utilization.default := 45
 core_utilization.eb_tag_chain := 12
 core_utilization.eb_timing := 18
 core_utilization.eb_align := 15
-core_utilization.eb_readout := 20
 
+# eb_readout has its macros placed in columns by readout_macros.tcl, on a
+# die sized for those columns.
+die_area.eb_readout := 0 0 284 258
+core_area.eb_readout := 2 2 282 256
+macro_placement.eb_readout := $(SYN_DIR)readout_macros.tcl
+place_pins_args.eb_readout := -exclude left:* -exclude right:*
+
+ifneq ($(die_area.$(DESIGN_NAME)),)
+export DIE_AREA = $(die_area.$(DESIGN_NAME))
+export CORE_AREA = $(core_area.$(DESIGN_NAME))
+else
 export CORE_UTILIZATION ?= $(or $(core_utilization.$(DESIGN_NAME)),$(core_utilization.default))
+endif
+ifneq ($(macro_placement.$(DESIGN_NAME)),)
+export MACRO_PLACEMENT_TCL = $(abspath $(macro_placement.$(DESIGN_NAME)))
+endif
+ifneq ($(place_pins_args.$(DESIGN_NAME)),)
+export PLACE_PINS_ARGS = $(place_pins_args.$(DESIGN_NAME))
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 # timing repair
 export SETUP_SLACK_MARGIN = 0
-export HOLD_SLACK_MARGIN = 5
+# The pipeline memory macros of eb_readout get their clock some 230 ps
+# before the copy engine registers that capture their read data.
+# With the margin of 5 ps, extraction after routing left one of those paths
+# 0.5 ps short of hold at WC, so that unit keeps a wider margin.
+hold_slack_margin.default := 5
+hold_slack_margin.eb_readout := 15
+export HOLD_SLACK_MARGIN = $(or $(hold_slack_margin.$(DESIGN_NAME)),$(hold_slack_margin.default))
 export TNS_END_PERCENT = 100
