@@ -23,7 +23,8 @@ HEADER = [
     "# line is gone, and a later draw only adds rows.",
 ]
 
-# Each unit is the set of files whose own test is the catching test.
+# A unit is a list of files whose own test, named like the unit, is the
+# catching test, or a dict that names the test and the files.
 DRAWS = [
     {
         "draw": 1,
@@ -47,7 +48,44 @@ DRAWS = [
             "frame_large": ["rtl/eb_sum.v", "rtl/eb_frame_lane.v", "rtl/eb_frame.v"],
         },
     },
+    {
+        "draw": 2,
+        "seed": "eyebright-ppr mutants draw 2",
+        "control": 15,
+        "datapath": 15,
+        "units": {
+            "readout": {
+                "test": "readout",
+                "files": [
+                    "rtl/eb_pipe_mem.v",
+                    "rtl/eb_accept_queue.v",
+                    "rtl/eb_copy_engine.v",
+                    "rtl/eb_derand.v",
+                    "rtl/eb_event_pack.v",
+                    "rtl/eb_event_out.v",
+                    "rtl/eb_readout.v",
+                ],
+            },
+            "identification": {
+                "test": "satdecide",
+                "files": ["rtl/eb_chan_cfg.v", "rtl/eb_peak.v", "rtl/eb_sat.v", "rtl/eb_decide.v"],
+            },
+            "calibration": {"test": "satdecide", "files": ["rtl/eb_cal.v"]},
+            "spy": {"test": "spy", "files": ["rtl/eb_spy.v"]},
+            "playback": {"test": "spy", "files": ["rtl/eb_playback.v"]},
+            "slice": {"test": "top_smoke_small", "files": ["rtl/eb_slice.v"]},
+            "top": {"test": "top_smoke_small", "files": ["rtl/eb_top.v"]},
+        },
+    },
 ]
+
+
+def unit_files(spec):
+    return spec["files"] if isinstance(spec, dict) else spec
+
+
+def unit_test(unit, spec):
+    return spec["test"] if isinstance(spec, dict) else unit
 
 TOKEN = re.compile(
     r"(?P<ws>\s+)"
@@ -543,8 +581,8 @@ def write_table(rows):
 def run_draw(draw, rows, folder):
     taken = {(row["file"], int(row["line"])) for row in rows}
     pool = {}
-    for unit, files in draw["units"].items():
-        pool[unit] = [row for path in files for row in candidates(path) if (row["file"], row["line"]) not in taken]
+    for unit, spec in draw["units"].items():
+        pool[unit] = [row for path in unit_files(spec) for row in candidates(path) if (row["file"], row["line"]) not in taken]
     quota = allocate(pool, draw)
     added = []
     for unit in draw["units"]:
@@ -554,7 +592,7 @@ def run_draw(draw, rows, folder):
             source = random_source(draw["seed"], f"{unit}.{cls}", folder)
             for key in sorted(shuffle(keys, quota[cls][unit], source), key=keys.index):
                 row = stratum[keys.index(key)]
-                added.append(dict(row, test=unit, draw=draw["draw"]))
+                added.append(dict(row, test=unit_test(unit, draw["units"][unit]), draw=draw["draw"]))
     return added, pool, quota
 
 
@@ -569,8 +607,8 @@ def main():
     with tempfile.TemporaryDirectory() as folder:
         for draw in DRAWS:
             if args.list:
-                for unit, files in draw["units"].items():
-                    for path in files:
+                for unit, spec in draw["units"].items():
+                    for path in unit_files(spec):
                         for row in candidates(path):
                             print(f"{unit}\t{row['class']}\t{path}:{row['line']}\t{row['operator']}\t{row['old'].strip()}")
                 continue
