@@ -19,13 +19,18 @@ CUT_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cut")
 CUT_WRAPPERS = ("eb_ram_1p.v", "eb_ram_1r1w.v")
 
 
-def side_script(name, folder, files, top):
+def side_script(name, folder, files, top, require=None):
     kept = [f for f in files if os.path.basename(f) not in CUT_WRAPPERS and not f.startswith("models/")]
     lines = [f"read_verilog -I{folder} " + " ".join(os.path.join(folder, f) for f in kept)]
     lines.append("read_verilog " + " ".join(os.path.join(CUT_DIR, f) for f in CUT_WRAPPERS))
     lines.append("read_verilog -lib " + os.path.join(CUT_DIR, "eb_ram_cut.v"))
     lines += [
         f"hierarchy -top {top}",
+    ]
+    # A top above the mutated module proves nothing unless it holds that module.
+    if require and require != top:
+        lines.append(f"select -assert-any t:{require} t:$paramod*\\{require} t:$paramod*\\{require}\\*")
+    lines += [
         "proc",
         "flatten",
         "memory_map",
@@ -50,6 +55,7 @@ def main():
     parser.add_argument("--gate", required=True, help="folder of the mutated rtl/")
     parser.add_argument("--top", required=True)
     parser.add_argument("--work", required=True)
+    parser.add_argument("--require", help="module that must be inside the top, the mutated one")
     parser.add_argument("files", nargs="+", help="sources, relative to the rtl/ folders")
     args = parser.parse_args()
 
@@ -58,7 +64,8 @@ def main():
     gold = os.path.abspath(args.gold)
     gate = os.path.abspath(args.gate)
 
-    script = side_script("gold", gold, args.files, args.top) + side_script("gate", gate, args.files, args.top)
+    script = side_script("gold", gold, args.files, args.top, args.require)
+    script += side_script("gate", gate, args.files, args.top, args.require)
     script += [
         "design -copy-from gold -as gold gold",
         "design -copy-from gate -as gate gate",

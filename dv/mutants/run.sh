@@ -124,7 +124,9 @@ prove_equivalent() {
 # eqy compares next-state logic, so it cannot clear a changed reset value that
 # no output ever shows. The miter proof runs both copies from a common reset
 # instead, first on the mutated module and then on the unit under test, which
-# is the last RTL file of the test's list.
+# is the last RTL file of the test's list, when that unit holds the mutated
+# module. A testbench of several units (eb_satdecide_tb, eb_spy_tb) has one
+# as its last file that holds none of the others.
 prove_from_reset() {
   local dir=$1
   local file=$2
@@ -139,7 +141,8 @@ prove_from_reset() {
   mkdir -p "$dir/miter"
   for top in $(printf '%s\n' "$(basename "$file" .v)" "$(basename "${unit:-$file}" .v)" | uniq); do
     if timeout "$proof_timeout" python3 dv/mutants/prove_seq.py --gold "$dir/gold" --gate "$dir/rtl" \
-      --top "$top" --work "$dir/miter/$top" ${list//rtl\//} > "$dir/miter/$top.log" 2>&1; then
+      --top "$top" --require "$(basename "$file" .v)" --work "$dir/miter/$top" ${list//rtl\//} \
+      > "$dir/miter/$top.log" 2>&1; then
       return 0
     fi
   done
