@@ -19,26 +19,46 @@ CUT_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cut")
 CUT_WRAPPERS = ("eb_ram_1p.v", "eb_ram_1r1w.v")
 
 
-def side_script(name, folder, files, top, require=None):
+def module_patterns(module):
+    return f"{module} $paramod*\\{module} $paramod*\\{module}\\*"
+
+
+def defined_modules(folder, files):
+    names = []
+    for path in files:
+        with open(os.path.join(folder, path)) as source:
+            names += re.findall(r"^\s*module\s+(\w+)", source.read(), re.M)
+    return names
+
+
+def side_script(name, folder, files, top, require=None, keep=None, zero_init=False, params=()):
     kept = [f for f in files if os.path.basename(f) not in CUT_WRAPPERS and not f.startswith("models/")]
     lines = [f"read_verilog -I{folder} " + " ".join(os.path.join(folder, f) for f in kept)]
     lines.append("read_verilog " + " ".join(os.path.join(CUT_DIR, f) for f in CUT_WRAPPERS))
     lines.append("read_verilog -lib " + os.path.join(CUT_DIR, "eb_ram_cut.v"))
     lines += [
-        f"hierarchy -top {top}",
+        f"hierarchy -top {top}" + "".join(f" -chparam {p.split('=')[0]} {p.split('=')[1]}" for p in params),
     ]
     # A top above the mutated module proves nothing unless it holds that module.
     if require and require != top:
-        lines.append(f"select -assert-any t:{require} t:$paramod*\\{require} t:$paramod*\\{require}\\*")
+        lines.append(f"select -assert-any t:{module_patterns(require).replace(' ', ' t:')}")
+    # With a list of kept modules every other unit under the top is cut like
+    # the RAMs: its inputs are compared and its outputs are shared.
+    cut = []
+    if keep is not None:
+        cut = [m for m in defined_modules(folder, kept) if m not in keep and m != top]
+        if cut:
+            lines.append("blackbox " + " ".join(module_patterns(m) for m in cut))
+    cells = " ".join("t:" + pattern for m in cut for pattern in module_patterns(m).split())
     lines += [
         "proc",
         "flatten",
         "memory_map",
         "opt_clean",
-        "select -set cuts t:eb_ram_cut t:$paramod*eb_ram_cut*",
+        f"select -set cuts t:eb_ram_cut t:$paramod*eb_ram_cut* {cells}".rstrip(),
         "expose -evert @cuts",
         "setundef -undriven -zero",
-        "setundef -zero",
+        "setundef -zero -init" if zero_init else "setundef -zero",
         f"rename {top} {name}",
         f"design -stash {name}",
     ]
@@ -56,6 +76,9 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--work", required=True)
     parser.add_argument("--require", help="module that must be inside the top, the mutated one")
+    parser.add_argument("--keep", help="comma list of modules kept whole, every other one under the top is cut")
+    parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the top")
+    parser.add_argument("--zero-init", action="store_true", help="registers without a reset start at zero in both copies")
     parser.add_argument("files", nargs="+", help="sources, relative to the rtl/ folders")
     args = parser.parse_args()
 
@@ -64,8 +87,9 @@ def main():
     gold = os.path.abspath(args.gold)
     gate = os.path.abspath(args.gate)
 
-    script = side_script("gold", gold, args.files, args.top, args.require)
-    script += side_script("gate", gate, args.files, args.top, args.require)
+    keep = None if args.keep is None else [m for m in args.keep.split(",") if m] + [args.require or args.top]
+    script = side_script("gold", gold, args.files, args.top, args.require, keep, args.zero_init, args.param)
+    script += side_script("gate", gate, args.files, args.top, args.require, keep, args.zero_init, args.param)
     script += [
         "design -copy-from gold -as gold gold",
         "design -copy-from gate -as gate gate",

@@ -7,12 +7,14 @@ root=$(pwd)
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
+scopes=${MUTANT_SCOPES:-dv/mutants/scopes.tsv}
 out=${MUTANT_DIR:-build/mutants}
 timeout_seconds=${MUTANT_TIMEOUT:-180}
 build_jobs=${MUTANT_SIM_BUILD_JOBS:-1}
 eqy_timeout=${MUTANT_EQY_TIMEOUT:-300}
 eqy_jobs=${MUTANT_EQY_JOBS:-4}
 proof_timeout=${MUTANT_PROOF_TIMEOUT:-900}
+scope_timeout=${MUTANT_SCOPE_TIMEOUT:-1200}
 max_waivers=2
 
 row_of() {
@@ -121,12 +123,13 @@ prove_equivalent() {
   return 1
 }
 
-# eqy compares next-state logic, so it cannot clear a changed reset value that
-# no output ever shows. The miter proof runs both copies from a common reset
-# instead, first on the mutated module and then on the unit under test, which
-# is the last RTL file of the test's list, when that unit holds the mutated
-# module. A testbench of several units (eb_satdecide_tb, eb_spy_tb) has one
-# as its last file that holds none of the others.
+# A changed reset value skips eqy and goes to this proof, because eqy was
+# seen to pass one whose module output differs two cycles after reset. The
+# miter proof runs both copies from a common reset, first on the mutated
+# module and then on the unit under test, which is the last RTL file of the
+# test's list, when that unit holds the mutated module. A testbench of several
+# units (eb_satdecide_tb, eb_spy_tb) has one as its last file that holds none
+# of the others.
 prove_from_reset() {
   local dir=$1
   local file=$2
@@ -147,6 +150,37 @@ prove_from_reset() {
     fi
   done
   return 1
+}
+
+# A row of scopes.tsv names a top above the unit, its parameters and the
+# modules kept whole, for a changed reset value that only the chip around the
+# unit hides. Every other module under that top is cut, and registers without
+# a reset start at zero in both copies.
+scope_of() {
+  [ -f "$scopes" ] || return 0
+  awk -F'\t' -v id="$1" '$1 == id { print $2 "\t" $3 "\t" $4 }' "$scopes"
+}
+
+prove_in_scope() {
+  local dir=$1
+  local file=$2
+  local id=$3
+  local scope top params keep
+  scope=$(scope_of "$id")
+  top=$(printf '%s\n' "$scope" | cut -f 1)
+  params=$(printf '%s\n' "$scope" | cut -f 2)
+  keep=$(printf '%s\n' "$scope" | cut -f 3)
+  local list
+  list=$(grep '^rtl/.*\.v$' rtl/eb.f)
+  local param_args=()
+  local param
+  for param in ${params//,/ }; do
+    [ "$param" = - ] || param_args+=(--param "$param")
+  done
+  mkdir -p "$dir/miter"
+  timeout "$scope_timeout" python3 dv/mutants/prove_seq.py --gold "$dir/gold" --gate "$dir/rtl" \
+    --top "$top" "${param_args[@]}" --require "$(basename "$file" .v)" --keep "$keep" --zero-init \
+    --work "$dir/miter/$top" ${list//rtl\//} > "$dir/miter/$top.log" 2>&1
 }
 
 # the .f list that the test's build reads
@@ -194,12 +228,13 @@ run_mutant() {
     echo "error no row $id in $table" > "$dir/outcome"
     return
   fi
-  local file line old new test
+  local file line old new test operator
   file=$(field "$row" 2)
   line=$(field "$row" 3)
   old=$(field "$row" 4)
   new=$(field "$row" 5)
   test=$(field "$row" 7)
+  operator=$(field "$row" 8)
 
   prepare_tree "$dir"
   cp -r "$dir/rtl" "$dir/gold"
@@ -225,7 +260,13 @@ run_mutant() {
     passed)
       if [ -n "$(waiver_of "$id")" ]; then
         outcome="survived $test"
-      elif prove_equivalent "$dir" "$file" "$test"; then
+      elif [ -n "$(scope_of "$id")" ]; then
+        if prove_in_scope "$dir" "$file" "$id"; then
+          outcome="equivalent, $test passes and a miter proof from reset on $(scope_of "$id" | cut -f 1) shows no output differs"
+        else
+          outcome="survived $test, and the miter proof on $(scope_of "$id" | cut -f 1) does not show it equivalent, see $dir/miter"
+        fi
+      elif [ "$operator" != reset-value ] && prove_equivalent "$dir" "$file" "$test"; then
         outcome="equivalent, $test passes and eqy proves the mutant equal to the original"
       elif prove_from_reset "$dir" "$file" "$test"; then
         outcome="equivalent, $test passes and a miter proof from reset shows no output differs"
