@@ -405,13 +405,33 @@ Verification runs
    * - ``make formal``
      - 7 checks pass, 1 fails as a listed known issue
    * - ``make mutants``
-     - 30 rows: 25 killed, 3 proved equivalent by a miter proof from reset, 2
-       waived with reasons
+     - 60 rows: 49 killed, 9 proved equivalent (1 by eqy, 8 by a miter proof
+       from reset), 2 waived with reasons
 
-The three equivalent mutants (m22, m23 and m26) were not proved by eqy, which
-compares next-state logic and so cannot show a reset value that is overwritten
-before use. They were proved with a sequential miter from a common reset in
-SymbiYosys (``dv/mutants/prove_seq.py``). mcy is not installed here.
+The table holds two draws of 30 rows, each half in control logic. The first
+draw covers the units whose tests passed first. The second covers the readout,
+identification, calibration, spy, playback, slice and top files, which hold
+about as many RTL lines (4,162) as the files of the first draw (4,042), so it
+has the same size. Its rows are spread over the units in proportion to their
+candidate lines, with at least one row for every unit.
+
+eqy proved m46 equivalent: the arm that it changes is taken only when the veto
+counter is already zero. Every other equivalent mutant changes a reset value,
+and those are never left to eqy, because eqy passed m49 although the output of
+``eb_decide`` then differs two cycles after reset. They are proved with a
+sequential miter from a common reset in SymbiYosys
+(``dv/mutants/prove_seq.py``). m22, m23 and m26 need only their own module. m49,
+m51 and m59 fail the miter on their own module, because the changed value
+reaches its outputs, and m48 and m50 change the same pipeline as m49. Only the
+chip around the module hides them: the tag chain holds the valid bits low after
+reset, and the register file takes read data only late in a read. For these,
+``dv/mutants/scopes.tsv`` names ``eb_top`` of the small build as the top, keeps
+the units that matter whole and cuts every other one, comparing its inputs and
+sharing its outputs. In such a proof the registers without a reset start at zero
+in both copies, which is a narrower claim than equality from any common start
+state. A mutant that does show (``dec_mid`` inverted in ``eb_decide``, and the
+read data of a slice inverted) fails these proofs with a counterexample. mcy is
+not installed here.
 
 Known issues
 ------------
@@ -450,10 +470,16 @@ Known issues
    * - Readout rate at small windows
      - Without zero suppression, windows of 1 and 2 samples send 0.5 and 0.75
        beats per cycle, because the record stage makes one record per cycle.
-   * - Mutants of later units
-     - The mutant table was drawn from the units whose tests passed first. The
-       readout, identification, calibration, spy, playback, slice and top
-       files have no rows yet.
+   * - Run time of ``make mutants``
+     - A full run took 50 minutes with two jobs on a shared 8-core machine,
+       because every row builds its own simulation of its copy. The five
+       proofs on ``eb_top`` took 2 to 9 minutes each. This is more than the
+       half hour that CI allows for all targets together.
+   * - Files without mutant rows
+     - ``eb_chan_cfg``, ``eb_event_pack``, ``eb_pipe_mem``,
+       ``eb_fir_multiply``, ``eb_frame_lane``, ``eb_tag_chain`` and
+       ``eb_timing_tp`` have no row. The draws give every unit at least one
+       row, and these files drew none within their unit.
    * - Cover points of the plan
      - Most coverpoints of the top-level covergroups are unbinned integers, so
        Verilator gives them 64 automatic bins and a hit on 0 and on 1 land in

@@ -96,5 +96,5 @@ the latency is identical for every channel in crossings but not in cycles
 fails; an accept arriving exactly 256 ECRs after an open overflow run joins it
 under the wrong event number (a failing formal check, kept); the whole block is
 laid out only unit by unit; several status reads are not compared at the top
-level; the later units have no mutant rows yet; the top-level covergroups do
+level; seven small RTL files have no mutant row; the top-level covergroups do
 not yet measure the plan's cover points.
