@@ -473,8 +473,8 @@ Known issues
    * - Run time of ``make mutants``
      - A full run took 50 minutes with two jobs on a shared 8-core machine,
        because every row builds its own simulation of its copy. The five
-       proofs on ``eb_top`` took 2 to 9 minutes each. This is more than the
-       half hour that CI allows for all targets together.
+       proofs on ``eb_top`` took 2 to 7 minutes each when run alone. This is
+       more than the half hour that CI allows for all targets together.
    * - Files without mutant rows
      - ``eb_chan_cfg``, ``eb_event_pack``, ``eb_pipe_mem``,
        ``eb_fir_multiply``, ``eb_frame_lane``, ``eb_tag_chain`` and
