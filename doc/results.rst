@@ -359,8 +359,7 @@ Implementation
 ``make synth`` synthesizes both builds at the ASAP7 slow corner with the RAM
 macros as black boxes. The small build is also synthesized by ``make pnr`` for
 its gate-level reset run, which gives the figures of its row below. The large
-build was not synthesized again after the run FIFO of the accept queue grew to
-64 entries, so its row is from an earlier ``make synth`` run.
+build's row is from ``make synth`` on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -370,20 +369,22 @@ build was not synthesized again after the run FIFO of the accept queue grew to
      - Area
      - Macros
      - Setup slack at 1,667 ps
-   * - large (``make synth``, earlier run, run FIFO of 4)
-     - 682,342 (203,876)
-     - 171,592 um²
+   * - large (``make synth``)
+     - 702,128 (207,890)
+     - 174,115 um²
      - 8 fakeram7_256x256, 1 fakeram7_256x32, 176 fakeregfile_128x64
-     - 0 ps (met), estimate of the layout by synthesis
+     - -6 ps (missed, see the known issues), estimate of the layout by
+       synthesis
    * - small (``make pnr``)
      - 207,446 (65,032)
      - 49,201 um²
      - 2 fakeram7_256x256, 1 fakeram7_256x32, 44 fakeregfile_128x64
      - 1 ps (met), same estimate
 
-The worst paths of both builds run from ``rst_n`` to the output lanes, which
-are gated by the reset so that they are zero in every reset cycle. In the
-large build they then run through the filter adder tree.
+The worst paths of the large build run from ``rst_n`` to the output lanes,
+which are gated by the reset so that they are zero in every reset cycle. In the
+small build the configuration bus into the filter's read-back register and the
+same ``rst_n`` paths come within a few picoseconds of the clock.
 
 Layout
 ~~~~~~
@@ -670,52 +671,46 @@ Known issues
        the channel's own input word the latency is 95 to 115 cycles, fixed per
        channel, because the input phase and the payload position of a channel
        are both fixed by the interface.
-   * - ``eb_readout`` does not route
-     - Its 32 fakeregfile_128x64 and 2 fakeram7_256x256 macros leave M4 spacing
-       violations at their pins. Two attempts: 2,396 violations left with a
-       10 um halo at 20 % utilization, 2,560 with a 20 um halo at 12 %. A
-       placement of the pipeline memory macros by hand is the next step.
-   * - Whole-block layout
-     - Not run: the small build is 196,446 cells, so the layout is taken unit
-       by unit.
-   * - Combinational paths from ``rst_n``
-     - Ready, valid, ``irq`` and the output lanes are gated by ``rst_n`` so that
-       no transfer is taken in the first reset cycle. This gives port-to-port
-       paths from ``rst_n``, which set the worst slack of the large build.
-   * - Busy does not follow the level rule
-     - ``random_busy`` and ``pedestal_busy`` fail on both builds. With one event
-       on its way out, busy drops when about 43 to 50 beats of it are still
-       held, whatever the level (13, 28, 39 and 91 were seen). At the lower
-       levels busy is therefore low while more than the level is held, and at a
-       level of 91 it stays high while fewer than 91 beats are held.
+   * - Large build misses the clock in synthesis by 6 ps
+     - ``make synth`` of the large build (702,128 cells) gives -6 ps on the
+       paths from ``rst_n`` to ``m_tower_data``. The output lanes are gated by
+       ``rst_n`` itself so that they are zero in every reset cycle, and
+       ``rst_n`` also feeds the synchronous reset of about 208,000 registers,
+       so the gate sits behind a deep buffer tree. The run before the run FIFO
+       grew to 64 entries met with 0 ps. The fix belongs in the RTL (a reset
+       distribution that keeps the port off the register tree) and is not
+       made yet. The unit layout of ``eb_frame`` meets these paths with 235 ps.
+   * - Overflow limit
+     - By the specification an accept is lost, with LOST_COUNT, STICKY bit 3
+       and the accept-lost flag on the next event, when 64 overflow runs wait
+       and it cannot join the newest one. ``overflow_limit`` shows it. A run
+       reaching 65,535 accepts is in the model but not tested at the top level,
+       because the model's occupancy walk is quadratic in the run length.
+   * - Busy never compared high on the small build
+     - ``random_busy_small`` and ``pedestal_busy_small`` fail because the model
+       can never prove busy must be high there: both derandomizer groups of a
+       small event may already be loaded when it starts, and these tests never
+       back the stream up far enough to prove BUSY_CONFIG.queue entries
+       waiting. No wrong busy value was seen. A stretch of held TREADY in these
+       runs would close it.
    * - Status timing left open
      - The interface does not give the cycle at which a tracker update, a gate
-       copy, a spy trigger or a busy condition shows, so the model accepts a
-       window (see the verification plan, Status reads and busy). Not compared
-       at the top level: RATE saturation at 65535 (a gate of 65,536 crossings),
-       the first gate after reset and gates next to a RATE_CONFIG commit, spy
-       arm and trigger in one write, and busy in the hold-off of a BUSY_CONFIG
-       commit.
+       copy or a spy trigger shows, so the model accepts a window (see the
+       verification plan, Status reads and busy). Not compared at the top
+       level: RATE saturation at 65535 (a gate of 65,536 crossings), the first
+       gate after reset and gates next to a RATE_CONFIG commit, spy arm and
+       trigger in one write, and busy in the hold-off of a BUSY_CONFIG commit.
    * - Readout rate at small windows
      - Without zero suppression, windows of 1 and 2 samples send 0.5 and 0.75
        beats per cycle, because the record stage makes one record per cycle.
-   * - Run time of ``make mutants``
-     - A full run took 50 minutes with two jobs on a shared 8-core machine,
-       because every row builds its own simulation of its copy. The five
-       proofs on ``eb_top`` took 2 to 7 minutes each when run alone. This is
-       more than the half hour that CI allows for all targets together.
    * - Files without mutant rows
-     - ``eb_chan_cfg``, ``eb_event_pack``, ``eb_pipe_mem``,
-       ``eb_fir_multiply``, ``eb_frame_lane``, ``eb_tag_chain`` and
-       ``eb_timing_tp`` have no row. The draws give every unit at least one
-       row, and these files drew none within their unit.
-   * - Cover points of the plan
-     - Most coverpoints of the top-level covergroups are unbinned integers, so
-       Verilator gives them 64 automatic bins and a hit on 0 and on 1 land in
-       one bin. They do not yet measure the plan's cover points, and 17 of the
-       44 cover points in ``dv/coverage/cover_points.tsv`` have no covergroup.
-       ``make coverage`` reports them. Line and branch figures are not
-       affected.
+     - ``eb_chan_cfg``, ``eb_event_pack``, ``eb_pipe_mem``, ``eb_fir_multiply``,
+       ``eb_frame_lane``, ``eb_tag_chain`` and ``eb_timing_tp`` were in a draw
+       but no line of theirs was picked.
+   * - Thin layout margins
+     - ``eb_readout`` meets setup at WC with 4.7 ps after hold repair, and
+       ``eb_slice`` hold at BC with 2.8 ps, so an RTL change in either unit can
+       tip them.
    * - Coverage of the large build
      - ``make coverage`` takes the small build and the unit tests only, because
        the instrumented large-build testbench did not finish compiling in 32
