@@ -9,3 +9,7 @@ dv/sva/eb_readout_checker.sv
 dv/sva/eb_spy_checker.sv
 dv/sva/eb_decide_checker.sv
 dv/sva/eb_invariants_checker.sv
+dv/sva/eb_align_cover.sv
+dv/sva/eb_timing_cover.sv
+dv/sva/eb_slice_cover.sv
+dv/sva/eb_chip_cover.sv

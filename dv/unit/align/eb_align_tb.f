@@ -7,4 +7,5 @@ rtl/eb_align.v
 dv/sva/eb_ram_1r1w_checker.sv
 dv/sva/eb_ram_bind.sv
 dv/sva/eb_align_checker.sv
+dv/sva/eb_align_cover.sv
 dv/unit/align/eb_align_tb.sv

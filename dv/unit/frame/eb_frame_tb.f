@@ -4,4 +4,5 @@ rtl/eb_sum.v
 rtl/eb_frame_lane.v
 rtl/eb_frame.v
 dv/sva/eb_frame_checker.sv
+dv/sva/eb_chip_cover.sv
 dv/unit/frame/eb_frame_tb.sv

@@ -5,4 +5,5 @@ rtl/eb_sat.v
 rtl/eb_decide.v
 rtl/eb_cal.v
 dv/sva/eb_decide_checker.sv
+dv/sva/eb_slice_cover.sv
 dv/unit/satdecide/eb_satdecide_tb.sv

@@ -7,4 +7,5 @@ rtl/eb_timing_tp.v
 rtl/eb_timing_accept.v
 rtl/eb_timing.v
 dv/sva/eb_timing_checker.sv
+dv/sva/eb_timing_cover.sv
 dv/unit/timing/eb_timing_tb.sv
