@@ -10,12 +10,12 @@ class eb_coverage;
   int event_accept_lost;
   int event_test_pulse;
   int event_beats_class;
+  int event_kind;
 
   // frame
   int frame_commit;
   int frame_empty;
   int frame_test_pulse;
-  int frame_not_valid;
   int frame_any_id;
   int frame_any_saturated;
   int frame_any_masked;
@@ -33,27 +33,34 @@ class eb_coverage;
   covergroup event_cg;
     window: coverpoint event_window {bins w[] = {[1 : 7]};}
     pre: coverpoint event_pre {bins p[] = {[0 : 6]};}
-    zs: coverpoint event_zs;
-    overflow: coverpoint event_overflow;
-    data_lost: coverpoint event_data_lost;
-    accept_lost: coverpoint event_accept_lost;
-    test_pulse: coverpoint event_test_pulse;
+    zs: coverpoint event_zs {bins off = {0}; bins on = {1};}
+    overflow: coverpoint event_overflow {bins overflow = {1};}
+    data_lost: coverpoint event_data_lost {bins data_lost = {1};}
+    accept_lost: coverpoint event_accept_lost {bins accept_lost = {1};}
+    test_pulse: coverpoint event_test_pulse {bins test_pulse = {1};}
     size: coverpoint event_beats_class {
       bins empty = {0}; bins short_event = {1}; bins long_event = {2};
     }
     window_zs: cross window, zs;
-    kind: cross overflow, data_lost, test_pulse;
+    // {overflow, data lost, test pulse}. An overflow event is never copied,
+    // so it never has data lost.
+    kind: coverpoint event_kind {
+      bins physics = {3'b000};
+      bins test_pulse = {3'b001};
+      bins data_lost = {3'b010};
+      bins data_lost_test_pulse = {3'b011};
+      bins overflow = {3'b100};
+      bins overflow_test_pulse = {3'b101};
+    }
   endgroup
 
   covergroup frame_cg;
-    commit: coverpoint frame_commit;
-    empty: coverpoint frame_empty;
-    test_pulse: coverpoint frame_test_pulse;
-    not_valid: coverpoint frame_not_valid;
-    any_id: coverpoint frame_any_id;
-    any_saturated: coverpoint frame_any_saturated;
-    any_masked: coverpoint frame_any_masked;
-    id_masked: cross any_id, any_masked;
+    commit: coverpoint frame_commit {bins commit = {1};}
+    empty: coverpoint frame_empty {bins empty = {1};}
+    test_pulse: coverpoint frame_test_pulse {bins test_pulse = {1};}
+    any_id: coverpoint frame_any_id {bins id = {1};}
+    any_saturated: coverpoint frame_any_saturated {bins saturated = {1};}
+    any_masked: coverpoint frame_any_masked {bins masked = {1};}
   endgroup
 
   covergroup lane_cg;
@@ -62,11 +69,11 @@ class eb_coverage;
 
   covergroup parity_cg;
     channel: coverpoint parity_channel {bins c[] = {[0 : 14]};}
-    position: coverpoint parity_position {bins p[] = {[-2 : 2]}; bins outside = default;}
+    position: coverpoint parity_position {bins p[] = {[-3 : 3]};}
   endgroup
 
   covergroup axil_cg;
-    write: coverpoint axil_write;
+    write: coverpoint axil_write {bins read = {0}; bins write = {1};}
     response: coverpoint axil_response {bins okay = {0}; bins slverr = {2};}
     region: coverpoint axil_region {
       bins global_register = {0};
@@ -96,6 +103,7 @@ class eb_coverage;
     event_accept_lost = int'(header1[34]);
     event_test_pulse = int'(header1[35]);
     event_beats_class = beats <= 3 ? 0 : beats < 64 ? 1 : 2;
+    event_kind = int'({header1[32], header1[33], header1[35]});
     event_cg.sample();
   endfunction
 
@@ -103,7 +111,6 @@ class eb_coverage;
     frame_commit = int'(header[0]);
     frame_empty = int'(header[1]);
     frame_test_pulse = int'(header[2]);
-    frame_not_valid = int'(header[3]);
     frame_any_id = int'(tower_flags[5]);
     frame_any_saturated = int'(tower_flags[6]);
     frame_any_masked = int'(tower_flags[7]);
