@@ -70,6 +70,7 @@ coverage:
 	$(if $(COV_LEFT_OUT),echo "coverage: not counted: $(COV_LEFT_OUT)";) \
 	$(PYTHON) dv/coverage/report.py --out $(COV_DIR)/report --minimum $(COV_MIN) \
 	  --exclusions dv/coverage/exclusions.tsv --cover-points dv/coverage/cover_points.tsv \
+	  --cover-exclusions dv/coverage/cover_exclusions.tsv \
 	  --rtl $(COV_RTL) --databases $(COV_DATABASES) || status=1; \
 	echo "coverage: builds and runs $$((built - start)) s, merge and report $$(( $$(date +%s) - built )) s"; \
 	exit $$status

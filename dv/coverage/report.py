@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line, branch and covergroup figures of the RTL from the merged coverage database."""
+"""Line and branch figures of the RTL and the plan's cover points from the merged coverage database."""
 
 import argparse
 import os
@@ -130,6 +130,7 @@ def excluded_by(exclusions, file, line, kind):
 
 
 def read_cover_points(path):
+    """Rows of (line number, requirement, cover point, measures)."""
     rows = []
     with open(path, encoding="utf-8") as table:
         for number, row in enumerate(table, start=1):
@@ -137,12 +138,45 @@ def read_cover_points(path):
             if not row.strip() or row.startswith("#"):
                 continue
             fields = [field.strip() for field in row.split("\t")]
-            if fields == ["requirement", "cover point", "covergroup"]:
+            if fields == ["requirement", "cover point", "measure"]:
                 continue
             if len(fields) != 3:
                 raise CoverageError(f"{path}:{number}: three tab-separated fields expected")
-            rows.append(fields)
+            measures = [name for name in fields[2].split() if name != "-"]
+            rows.append((number, fields[0], fields[1], measures))
+    if not rows:
+        raise CoverageError(f"{path}: no cover points")
     return rows
+
+
+def read_cover_exclusions(path, points):
+    """Unhit cover points that are accepted, each with its reason."""
+    exclusions = {}
+    errors = []
+    header_seen = False
+    with open(path, encoding="utf-8") as table:
+        for number, row in enumerate(table, start=1):
+            row = row.rstrip("\n")
+            if not row.strip() or row.startswith("#"):
+                continue
+            fields = [field.strip() for field in row.split("\t")]
+            if not header_seen:
+                if fields != ["cover point", "reason"]:
+                    errors.append(f"{path}:{number}: header must be cover point, reason")
+                header_seen = True
+                continue
+            if len(fields) != 2:
+                errors.append(f"{path}:{number}: two tab-separated fields expected")
+                continue
+            point, reason = fields
+            if point not in points:
+                errors.append(f"{path}:{number}: '{point}' is not a cover point of the plan")
+            if len(reason.split()) < 3:
+                errors.append(f"{path}:{number}: every exclusion needs a written reason")
+            exclusions[point] = {"row": number, "reason": reason}
+    if not header_seen:
+        errors.append(f"{path}: no header line")
+    return exclusions, errors
 
 
 def percent(hit, total):
@@ -169,6 +203,7 @@ def main():
     parser.add_argument("--minimum", type=float, required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-points", required=True)
+    parser.add_argument("--cover-exclusions", required=True)
     parser.add_argument("--rtl", nargs="+", required=True)
     parser.add_argument("--databases", nargs="*", default=[])
     parser.add_argument("--tool", default="verilator_coverage")
@@ -202,9 +237,14 @@ def main():
     # points by source location
     points = {}
     covergroups = defaultdict(dict)
+    crosses = set()
+    properties = {}
     for fields, count in read_database(merged):
         kind = fields["t"]
         if kind == "covergroup":
+            # default, ignore and illegal bins do not count towards coverage
+            if fields.get("bin_type"):
+                continue
             bin_name = fields.get("bin", "")
             hierarchy = fields.get("h", "")
             owner = hierarchy[: -len(bin_name) - 1] if bin_name and hierarchy.endswith("." + bin_name) else hierarchy
@@ -214,7 +254,13 @@ def main():
             bins = covergroups[name]
             bins[bin_name] = bins.get(bin_name, 0) + count
             if fields.get("cross"):
-                bins.setdefault("__cross__", 0)
+                crosses.add(name)
+            continue
+        if kind == "user":
+            # cover properties, named by their checker module and label
+            module = fields.get("page", "").partition("/")[2]
+            name = f"{module}.{fields.get('o', '')}"
+            properties[name] = properties.get(name, 0) + count
             continue
         if kind not in KINDS:
             continue
@@ -322,45 +368,90 @@ def main():
         say(f"  {exclusion['file']}:{where} {exclusion['kind']}, {count} point{'s' if count != 1 else ''}: "
             f"{exclusion['reason']}")
 
-    # covergroups
+    # covergroups and cover properties
     say()
     if covergroups:
-        say(f"{'covergroup point':<32} {'bins':>18}")
+        say(f"{'covergroup point':<40} {'bins':>18}")
         for name in sorted(covergroups):
-            bins = {bin_name: count for bin_name, count in covergroups[name].items() if bin_name != "__cross__"}
+            bins = covergroups[name]
             hit = sum(1 for count in bins.values() if count > 0)
             notes = []
-            if "__cross__" in covergroups[name]:
+            if name in crosses:
                 notes.append("cross")
             if bins and all(bin_name.startswith("auto_") or "_x_auto_" in bin_name for bin_name in bins):
                 notes.append("automatic bins")
             empty = sorted(bin_name for bin_name, count in bins.items() if count == 0)
             if empty and len(bins) <= 16:
                 notes.append("empty " + " ".join(empty))
-            say(f"{name:<32} {figure(hit, len(bins))} {', '.join(notes)}")
+            say(f"{name:<40} {figure(hit, len(bins))} {', '.join(notes)}")
     else:
         say("no covergroup in the database")
+    say()
+    if properties:
+        say(f"{'cover property':<48} {'hits':>10}")
+        for name in sorted(properties):
+            say(f"{name:<48} {properties[name]:>10}")
+    else:
+        say("no cover property in the database")
 
     # plan cover points
+    points = read_cover_points(args.cover_points)
+    names = [item for _, _, item, _ in points]
+    for item in sorted({item for item in names if names.count(item) > 1}):
+        failures.append(f"{args.cover_points}: cover point '{item}' is listed twice")
+    point_exclusions, errors = read_cover_exclusions(args.cover_exclusions, set(names))
+    failures.extend(errors)
+
     say()
-    say(f"{'requirement':<11} {'plan cover point':<66} {'covergroup point':<24} {'bins':>18}")
-    unmapped = 0
-    absent = 0
-    for requirement, item, point in read_cover_points(args.cover_points):
-        if point == "-":
-            unmapped += 1
-            say(f"{requirement:<11} {item:<66} {'none yet':<24}")
-        elif point not in covergroups:
-            absent += 1
-            say(f"{requirement:<11} {item:<66} {point:<24} {'not in database':>18}")
-        else:
-            bins = [count for name, count in covergroups[point].items() if name != "__cross__"]
+    say("cover points of the plan (fewest: hits of the emptiest bin of all its measures)")
+    say(f"{'requirement':<11} {'cover point / measure':<62} {'bins':>11} {'fewest':>8}  result")
+    tally = defaultdict(int)
+    for number, requirement, item, measures in points:
+        lines = []
+        problems = []
+        counts = []
+        for measure in measures:
+            if measure in covergroups and measure in properties:
+                problems.append(f"{measure} names both a covergroup point and a cover property")
+                continue
+            if measure in covergroups:
+                bins = list(covergroups[measure].values())
+            elif measure in properties:
+                bins = [properties[measure]]
+            else:
+                problems.append(f"{measure} is not in the coverage data")
+                lines.append(f"{'':<11}   {measure:<60} {'missing':>11}")
+                continue
+            if not bins:
+                problems.append(f"{measure} has no bin that counts")
             hit = sum(1 for count in bins if count > 0)
-            say(f"{requirement:<11} {item:<66} {point:<24} {figure(hit, len(bins))}")
-    if unmapped:
-        say(f"{unmapped} plan cover points have no covergroup yet")
-    if absent:
-        failures.append(f"{absent} covergroup points of the plan are not in the database")
+            counts.extend(bins)
+            lines.append(f"{'':<11}   {measure:<60} {hit:>5}/{len(bins):<5} {min(bins) if bins else 0:>8}")
+        excluded = point_exclusions.get(item)
+        fewest = min(counts) if counts else 0
+        if not measures:
+            result = "no measure"
+            failures.append(f"cover point '{item}' ({requirement}) has no measure")
+        elif problems:
+            result = "cannot be counted"
+            for problem in problems:
+                failures.append(f"cover point '{item}': {problem}")
+        elif fewest > 0:
+            result = "hit"
+            if excluded:
+                failures.append(f"{args.cover_exclusions}:{excluded['row']}: '{item}' is hit, "
+                                "so its exclusion is stale")
+        elif excluded:
+            result = "unhit, excluded: " + excluded["reason"]
+        else:
+            result = "UNHIT"
+            failures.append(f"cover point '{item}' ({requirement}) is not hit")
+        tally[result.partition(",")[0].partition(":")[0]] += 1
+        say(f"{requirement:<11} {item:<62} {'':>11} {fewest:>8}  {result}")
+        for line in lines:
+            say(line)
+    say("cover points: " + ", ".join(f"{count} {result}" for result, count in sorted(tally.items())) +
+        f" of {len(points)}")
 
     # verdict
     say()
@@ -370,7 +461,8 @@ def main():
     for failure in failures:
         say(f"FAIL {failure}")
     say(f"coverage: line {line_percent:.1f}%, branch {branch_percent:.1f}% "
-        f"(minimum {args.minimum:g}%), {'passed' if not failures else 'failed'}")
+        f"(minimum {args.minimum:g}%), cover points {tally.get('hit', 0)} of {len(points)} hit, "
+        f"{'passed' if not failures else 'failed'}")
     with open(os.path.join(args.out, "summary.txt"), "w", encoding="utf-8") as out:
         out.write("\n".join(report) + "\n")
     return 1 if failures else 0
