@@ -69,12 +69,14 @@ $(PULSE_TABLES): dv/scripts/pulses.py
 
 TB_FILES := rtl/eb_sim.f dv/sva/eb_sva.f dv/tb/tb.f dv/model/eb_model.c
 TOP_TESTS := smoke random reset reset_points flat_top sat_edges adjacent parity_fir write_burst \
-  commit_pulse bcr switch_all overflow test_pulse registers pedestal playback orbit_length
+  commit_pulse bcr switch_all overflow test_pulse registers pedestal playback orbit_length reset_cycles readout_settings pattern_access pattern_read_holdoff axil_stall parity_window overflow_kinds
 
 $(call sim_build, tb_small, tb, $(TB_FILES), -GNUM_SLICES=4)
 $(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)
 $(foreach test,$(TOP_TESTS),$(call sim_test, $(test)_small, tb_small, +TEST=$(test) +SEED=1 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
 $(foreach test,$(TOP_TESTS),$(call sim_test, $(test)_large, tb_large, +TEST=$(test) +SEED=2 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
+KNOWN_FAIL.pattern_read_holdoff_small := the register file takes the address of a bunch-pattern read in the hold-off and copy-back and holds the response instead
+KNOWN_FAIL.pattern_read_holdoff_large := the register file takes the address of a bunch-pattern read in the hold-off and copy-back and holds the response instead
 
 # the model's filter and CRC against scipy.signal.lfilter and binascii.crc_hqx
 TESTS += crosscheck

@@ -172,5 +172,6 @@ package eb_tb_pkg;
   `include "eb_tb_env.svh"
   `include "eb_tb_tests.svh"
   `include "eb_tb_targets.svh"
+  `include "eb_tb_tests_cover.svh"
 
 endpackage

@@ -1145,6 +1145,6 @@ function automatic eb_test_base create_test(string name, eb_env env);
     "efficiency_unsat": return create_target_test(name, env);
     "efficiency_sat": return create_target_test(name, env);
     "cycle_counts": return create_target_test(name, env);
-    default: return null;
+    default: return create_cover_test(name, env);
   endcase
 endfunction
