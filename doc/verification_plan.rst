@@ -223,6 +223,38 @@ Test cases
    * - ``efficiency_unsat``, ``efficiency_sat``
      - the efficiency target runs (see below)
      - PF-03, PF-04
+   * - ``reset_cycles``
+     - reset asserted in each of the first 20 cycles of an AXI write, an AXI
+       read and an event, with BREADY, RREADY and TREADY low; after each reset
+       a write and a read-back complete normally
+     - FN-RS-01
+   * - ``readout_settings``
+     - every window with and without zero suppression, pre-samples 0 to 6, and
+       an ECR on its own after the accepts of each setting
+     - FN-RO-01, FN-TM-04
+   * - ``pattern_access``
+     - partial bunch-pattern writes and reads in each phase of the crossing
+       that prefetches the next pattern word and in the last crossing of the
+       orbit, and a write during the copy-back after a commit
+     - FN-TM-02, FN-RG-01
+   * - ``pattern_read_holdoff``
+     - a bunch-pattern read whose address arrives in the cycle after a commit
+       boundary
+     - FN-TM-02, FN-RG-02
+   * - ``axil_stall``
+     - single-byte writes into every writable word of a channel and a lane
+       block of each slice, each read back, with BREADY and RREADY low in three
+       cycles of four
+     - FN-RG-01
+   * - ``parity_window``
+     - a parity error at each of the seven positions of the identification
+       window, spread over every channel of a slice, then the unmask after a
+       clear
+     - FN-AL-02, FN-ID-03
+   * - ``overflow_kinds``
+     - test-pulse accepts with the stream stalled: one sent normally, one
+       queued until its window is lost, one counted in an overflow run
+     - FN-TM-03, FN-RO-03, FN-RO-04
    * - ``cycle_counts``
      - measured cycles of AXI4-Lite accesses, of the hold-off, and of empty and
        full events at 100 % TREADY
@@ -242,6 +274,30 @@ draw random skews. The spy memory is tested in the ``spy`` unit test only.
 Formal proofs (``make formal``) cover IV-01 on ``eb_decide``, IV-02 on
 ``eb_accept_queue`` with a four-deep queue, and IV-03 on ``eb_frame`` with four
 slices. The same properties are bound as concurrent SVA in every simulation.
+
+Cover points
+------------
+
+The cover points of the plan are listed in ``dv/coverage/cover_points.tsv``,
+each with its requirement and the measures that count it. A measure is either a
+covergroup point of the top-level testbench or of a bound cover module in
+``dv/sva/`` (written ``group.point``, and every one of its bins must be hit),
+or a cover property of a bound cover module (written ``module.label``). For
+example, ``reset in each of the first 20 cycles of a transfer`` is counted by
+the three points of ``reset_transfer_cg`` in ``eb_top_cover``, one bin per
+cycle for the write, the read and the stream. A reset falls in cycle ``k`` of a
+transfer when its first edge with ``rst_n`` low comes ``k`` edges after the
+first edge that sampled the transfer's VALID high, and the transfer ends with
+the handshake of its response or of its last beat.
+
+``make coverage`` reads the hits from the merged coverage data of the small
+build and the unit tests, because Verilator ignores ``binsof`` and its
+``get_coverage()`` returns 0. It fails when a cover point has no measure, when
+a measure is missing from the data, and when a bin is never hit, unless the
+point is listed with its reason in ``dv/coverage/cover_exclusions.tsv``. An
+exclusion of a point that is hit fails as well. Measures on the overflow runs
+use the event flags at the stream, so they do not depend on how the accept
+queue keeps its runs.
 
 Target definitions
 ------------------
