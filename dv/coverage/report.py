@@ -258,7 +258,7 @@ def main():
             continue
         if kind == "user":
             # cover properties, named by their checker module and label
-            module = fields.get("page", "").partition("/")[2]
+            module = fields.get("page", "").partition("/")[2].split("__")[0]
             name = f"{module}.{fields.get('o', '')}"
             properties[name] = properties.get(name, 0) + count
             continue

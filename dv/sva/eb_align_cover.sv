@@ -24,11 +24,15 @@ module eb_align_lock_cover (
     else if (marker_error) error_seen_reg <= 1'b1;
   end
 
-  covergroup lane_lock_cg @(posedge clk iff (rst_n && lock));
+  // Covergroups here are sampled from a clocked block, because with a clocking
+  // event the simulator reads the coverpoints after the edge's register updates.
+  covergroup lane_lock_cg;
     skew: coverpoint skew {bins skew[] = {[0 : 14]};}
   endgroup
 
   lane_lock_cg lock_cover = new;
+
+  always @(posedge clk) if (rst_n && lock) lock_cover.sample();
 
   // a locked lane loses its marker, and a lane locks again after an error
   c_lock_lost :
@@ -52,30 +56,34 @@ module eb_align_cover (
 );
 
   // parity errors counted on a locked lane, by channel
-  covergroup lane_parity_cg @(posedge clk iff (rst_n && write_en && write_parity));
+  covergroup lane_parity_cg;
     channel: coverpoint write_channel {bins channel[] = {[0 : 14]};}
   endgroup
 
   lane_parity_cg parity_cover = new;
+
+  always @(posedge clk) if (rst_n && write_en && write_parity) parity_cover.sample();
 
   // coarse delay of every aligned word the lane delivered in lock
   logic [3:0] delay_reg;
 
   always_ff @(posedge clk) delay_reg <= read_delay;
 
-  covergroup coarse_delay_cg @(posedge clk iff (rst_n && read_valid));
+  covergroup coarse_delay_cg;
     delay: coverpoint delay_reg {bins delay[] = {[0 : 15]};}
   endgroup
 
-  coarse_delay_cg        delay_cover = new;
+  coarse_delay_cg delay_cover = new;
+
+  always @(posedge clk) if (rst_n && read_valid) delay_cover.sample();
 
   // A flag that falls was cleared by software. The channel's first word written
   // after that without a mask completes the clear and unmask.
-  logic           [14:0] sticky_previous_reg;
-  logic           [14:0] cleared_reg;
-  wire            [14:0] cleared_now = sticky_previous_reg & ~sticky;
-  wire            [14:0] written_channel = write_en ? 15'(1) << write_channel : 15'd0;
-  wire                   unmasked_after_clear = |(cleared_reg & written_channel) && !write_mask;
+  logic [14:0] sticky_previous_reg;
+  logic [14:0] cleared_reg;
+  wire  [14:0] cleared_now = sticky_previous_reg & ~sticky;
+  wire  [14:0] written_channel = write_en ? 15'(1) << write_channel : 15'd0;
+  wire         unmasked_after_clear = |(cleared_reg & written_channel) && !write_mask;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -47,8 +47,10 @@ module eb_regs_cover (
 
   wire partial = write_strobe != 4'hF && write_strobe != 4'h0;
 
+  // Covergroups here are sampled from a clocked block, because with a clocking
+  // event the simulator reads the coverpoints after the edge's register updates.
   // writes that take effect with some byte strobes low, by region and strobe
-  covergroup partial_strobe_cg @(posedge clk iff (rst_n && write_accept && write_writable && partial));
+  covergroup partial_strobe_cg;
     region: coverpoint write_region {
       bins global_register = {2'd0}; bins channel = {2'd2}; bins pattern = {2'd3};
     }
@@ -62,6 +64,10 @@ module eb_regs_cover (
   endgroup
 
   partial_strobe_cg strobe_cover = new;
+
+  always @(posedge clk)
+    if (rst_n && write_accept && write_writable && partial)
+      strobe_cover.sample();
 
   // a shadow or COMMIT write stalled by the hold-off after a commit
   c_write_held_off :
@@ -173,13 +179,15 @@ module eb_top_cover (
   end
 
   // the first edge of a reset, by the age of every transfer it cuts
-  covergroup reset_transfer_cg @(posedge clk iff (!rst_n && rst_previous_reg));
+  covergroup reset_transfer_cg;
     write: coverpoint write_age {bins cycle[] = {[1 : 20]};}
     read: coverpoint read_age {bins cycle[] = {[1 : 20]};}
     stream: coverpoint stream_age {bins cycle[] = {[1 : 20]};}
   endgroup
 
   reset_transfer_cg reset_cover = new;
+
+  always @(posedge clk) if (!rst_n && rst_previous_reg) reset_cover.sample();
 
 endmodule
 

@@ -33,12 +33,16 @@ module eb_fir_cover (
 
   wire negative = total[`EB_FIR_SUM_W-1];
 
+  // Covergroups here are sampled from a clocked block, because with a clocking
+  // event the simulator reads the coverpoints after the edge's register updates.
   // every drop on a sum that it shifts
-  covergroup fir_drop_cg @(posedge clk iff (rst_n && total != 0));
+  covergroup fir_drop_cg;
     drop: coverpoint drop {bins drop[] = {[0 : 15]};}
   endgroup
 
   fir_drop_cg drop_cover = new;
+
+  always @(posedge clk) if (rst_n && total != 0) drop_cover.sample();
 
   c_clip_low :
   cover property (@(posedge clk) disable iff (!rst_n) negative);
@@ -125,7 +129,7 @@ module eb_decide_cover (
 
   // Index {range, peak[n], sat[n], sat[n+1]}. Outside the SAT range the sat
   // bits are always clear, and sat[n] and sat[n+1] are never set together.
-  covergroup decision_cg @(posedge clk iff (rst_n && valid));
+  covergroup decision_cg;
     entry: coverpoint table_index {
       bins low = {5'b00_000};
       bins low_peak = {5'b00_100};
@@ -143,6 +147,8 @@ module eb_decide_cover (
   endgroup
 
   decision_cg table_cover = new;
+
+  always @(posedge clk) if (rst_n && valid) table_cover.sample();
 
   // an entry that would identify, blocked by the identification mask
   c_masked_candidate :

@@ -69,7 +69,8 @@ class eb_coverage;
 
   covergroup parity_cg;
     channel: coverpoint parity_channel {bins c[] = {[0 : 14]};}
-    position: coverpoint parity_position {bins p[] = {[-3 : 3]};}
+    // positions -3 to 3, offset because Verilator makes no bins of a negative range
+    position: coverpoint parity_position + 3 {bins p[] = {[0 : 6]};}
   endgroup
 
   covergroup axil_cg;
