@@ -61,7 +61,8 @@ test-second-run: $(foreach test,$(POPPY_ALL_TESTS),$(BUILD)/poppy/$(test)/result
 
 $(BUILD)/poppy/%/result: $$(test.$$*.deps) FORCE
 	@dv/scripts/run_check.sh --name poppy.$* --dir $(@D) --pass-line \
-	  --timeout $(or $(test.$*.timeout),$(SIM_TIMEOUT)) -- \
+	  --timeout $(or $(test.$*.timeout),$(SIM_TIMEOUT)) \
+	  $(if $(KNOWN_FAIL.$*),--known-issue $(call shell_quote,$(KNOWN_FAIL.$*))) -- \
 	  $(POPPY) sim --timescale 1ns/1ps $(build.$(test.$*.build).flags) \
 	  $(call file_args,$(build.$(test.$*.build).files)) \
 	  --top $(build.$(test.$*.build).top) --seed $(POPPY_SEED) $(POPPY_ALL_FLAGS) $(test.$*.args)
