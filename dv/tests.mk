@@ -69,7 +69,7 @@ $(PULSE_TABLES): dv/scripts/pulses.py
 
 TB_FILES := rtl/eb_sim.f dv/sva/eb_sva.f dv/tb/tb.f dv/model/eb_model.c
 TOP_TESTS := smoke random reset reset_points flat_top sat_edges adjacent parity_fir write_burst \
-  commit_pulse bcr switch_all overflow test_pulse registers pedestal playback orbit_length reset_cycles readout_settings pattern_access pattern_read_holdoff axil_stall parity_window overflow_kinds
+  commit_pulse bcr switch_all overflow test_pulse registers pedestal playback orbit_length reset_cycles readout_settings pattern_access pattern_read_holdoff axil_stall parity_window overflow_kinds overflow_lost
 
 $(call sim_build, tb_small, tb, $(TB_FILES), -GNUM_SLICES=4)
 $(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)

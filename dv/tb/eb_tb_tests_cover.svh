@@ -299,6 +299,32 @@ class eb_test_overflow_kinds extends eb_test_base;
   endtask
 endclass
 
+// With the stream stalled, an ECR with every overflow accept opens a run each,
+// until the run FIFO is full and accepts are lost
+class eb_test_overflow_lost extends eb_test_base;
+  function new(eb_env env);
+    super.new(env, "overflow_lost");
+    min_events = 100;
+  endfunction
+
+  virtual task body();
+    bit [31:0] value;
+    // The model is not told of the stall, so it bounds the run FIFO from the
+    // events alone. Its rules for a held stream still assume four runs.
+    env.sink.stalled = 1;
+    for (int i = 0; i < 110; i++) begin
+      env.strobes.request(i >= 40 ? STROBE_L1A | STROBE_ECR : STROBE_L1A);
+      run_crossings(2);
+    end
+    env.read(REG_STICKY, value);
+    run_crossings(20);
+    env.sink.stalled = 0;
+    wait_stream_idle(3000);
+    accept();
+    run_crossings(60);
+  endtask
+endclass
+
 function automatic eb_test_base create_cover_test(string name, eb_env env);
   eb_test_reset_cycles     reset_cycles;
   eb_test_readout_settings readout_settings;
@@ -307,6 +333,7 @@ function automatic eb_test_base create_cover_test(string name, eb_env env);
   eb_test_parity_window    parity_window;
   eb_test_overflow_kinds   overflow_kinds;
   eb_test_pattern_read_holdoff pattern_read_holdoff;
+  eb_test_overflow_lost    overflow_lost;
   case (name)
     "reset_cycles": begin
       reset_cycles = new(env);
@@ -331,6 +358,10 @@ function automatic eb_test_base create_cover_test(string name, eb_env env);
     "parity_window": begin
       parity_window = new(env);
       return parity_window;
+    end
+    "overflow_lost": begin
+      overflow_lost = new(env);
+      return overflow_lost;
     end
     "overflow_kinds": begin
       overflow_kinds = new(env);
