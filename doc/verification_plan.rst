@@ -255,6 +255,10 @@ Test cases
      - test-pulse accepts with the stream stalled: one sent normally, one
        queued until its window is lost, one counted in an overflow run
      - FN-TM-03, FN-RO-03, FN-RO-04
+   * - ``overflow_lost``
+     - an ECR with every overflow accept while the stream is stalled, so that
+       64 runs fill the run FIFO and later accepts are lost
+     - FN-RO-03, FN-TM-04
    * - ``cycle_counts``
      - measured cycles of AXI4-Lite accesses, of the hold-off, and of empty and
        full events at 100 % TREADY
