@@ -107,12 +107,16 @@ class eb_test_pattern_access extends eb_test_base;
       env.wait_front_end(31, phase);
       void'(env.axil.post_write(REG_BUNCH_PATTERN + 16'(4 * phase), 32'h5A5A_5A5A ^ 32'(phase),
                                 4'(1 << (phase % 4))));
+      void'(env.axil.post_write(REG_BUNCH_PATTERN + 16'(4 * (phase + 32)), 32'hA5A5_A5A5 ^ 32'(phase)));
       t = env.axil.post_read(REG_BUNCH_PATTERN + 16'(4 * phase));
       env.wait_front_end(knobs.orbit_length - 1, 8);
       void'(env.axil.post_write(REG_BUNCH_PATTERN + 16'(4 * (phase + 64)), 32'hF0F0_F0F0, 4'h3));
       t = env.axil.post_read(REG_BUNCH_PATTERN + 16'(4 * (phase + 64)));
       while (!t.done) env.wait_cycles(1);
     end
+    // a write with every strobe low changes nothing
+    env.write(REG_BUNCH_PATTERN + 16'(4 * 2), 32'hFFFF_FFFF, 4'h0);
+    env.read(REG_BUNCH_PATTERN + 16'(4 * 2), value);
     // a commit swaps the banks and copies back, and accesses wait for the copy
     commit();
     env.wait_front_end(0, 0);
@@ -194,6 +198,15 @@ class eb_test_axil_stall extends eb_test_base;
       end
       env.write(channel_address(g, WORD_CH_STATUS), 32'h1, 4'h1);
       env.read(channel_address(g, WORD_CH_STATUS), value);
+    end
+    // channel writes and reads issued together, so that some meet on the configuration bus
+    knobs.bready_per_cent = 100;
+    knobs.rready_per_cent = 100;
+    for (int i = 0; i < 40; i++) begin
+      void'(env.axil.post_write(channel_address(i % 15, WORD_PEAK_THR), 32'(40 + i)));
+      t = env.axil.post_read(channel_address(15 + i % 15, WORD_PEAK_THR));
+      while (!t.done) env.wait_cycles(1);
+      env.wait_axil_idle();
     end
     // the block runs with the scrambled channels, then with them restored
     commit();
