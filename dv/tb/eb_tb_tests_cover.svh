@@ -322,9 +322,8 @@ class eb_test_overflow_lost extends eb_test_base;
 
   virtual task body();
     bit [31:0] value;
-    // The model is not told of the stall, so it bounds the run FIFO from the
-    // events alone. Its rules for a held stream still assume four runs.
     env.sink.stalled = 1;
+    eb_model_set_option(env.sb.model, OPT_STALL, 1);
     for (int i = 0; i < 110; i++) begin
       env.strobes.request(i >= 40 ? STROBE_L1A | STROBE_ECR : STROBE_L1A);
       run_crossings(2);
@@ -332,6 +331,7 @@ class eb_test_overflow_lost extends eb_test_base;
     env.read(REG_STICKY, value);
     run_crossings(20);
     env.sink.stalled = 0;
+    eb_model_set_option(env.sb.model, OPT_STALL, 0);
     wait_stream_idle(3000);
     accept();
     run_crossings(60);
