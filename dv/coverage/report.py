@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch figures of the RTL and the plan's cover points from the merged coverage database."""
+"""Line and branch figures of the RTL and the plan's cover points, from the merged coverage data."""
 
 import argparse
 import os

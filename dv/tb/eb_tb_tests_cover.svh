@@ -90,9 +90,9 @@ class eb_test_readout_settings extends eb_test_base;
   endtask
 endclass
 
-// Bunch-pattern reads and partial writes in every cycle of the crossing that
-// prefetches the next pattern word, in the last crossing of the orbit and
-// during the copy-back after a commit
+// Bunch-pattern reads and writes, partial and full, started in each phase of the
+// crossing before a pattern-word prefetch and in the last crossing of the orbit,
+// a write with no strobes, and a write during the copy-back after a commit
 class eb_test_pattern_access extends eb_test_base;
   function new(eb_env env);
     super.new(env, "pattern_access");
@@ -107,7 +107,8 @@ class eb_test_pattern_access extends eb_test_base;
       env.wait_front_end(31, phase);
       void'(env.axil.post_write(REG_BUNCH_PATTERN + 16'(4 * phase), 32'h5A5A_5A5A ^ 32'(phase),
                                 4'(1 << (phase % 4))));
-      void'(env.axil.post_write(REG_BUNCH_PATTERN + 16'(4 * (phase + 32)), 32'hA5A5_A5A5 ^ 32'(phase)));
+      void'(env.axil.post_write(REG_BUNCH_PATTERN + 16'(4 * (phase + 32)),
+                                32'hA5A5_A5A5 ^ 32'(phase)));
       t = env.axil.post_read(REG_BUNCH_PATTERN + 16'(4 * phase));
       env.wait_front_end(knobs.orbit_length - 1, 8);
       void'(env.axil.post_write(REG_BUNCH_PATTERN + 16'(4 * (phase + 64)), 32'hF0F0_F0F0, 4'h3));
