@@ -446,7 +446,7 @@ def main():
         else:
             result = "UNHIT"
             failures.append(f"cover point '{item}' ({requirement}) is not hit")
-        tally[result.partition(",")[0].partition(":")[0]] += 1
+        tally["excluded" if result.startswith("unhit, excluded") else result] += 1
         say(f"{requirement:<11} {item:<62} {'':>11} {fewest:>8}  {result}")
         for line in lines:
             say(line)
