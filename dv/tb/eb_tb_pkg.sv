@@ -175,5 +175,6 @@ package eb_tb_pkg;
   `include "eb_tb_tests_overflow.svh"
   `include "eb_tb_targets.svh"
   `include "eb_tb_tests_status.svh"
+  `include "eb_tb_tests_cover.svh"
 
 endpackage

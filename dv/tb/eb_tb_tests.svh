@@ -1164,6 +1164,6 @@ function automatic eb_test_base create_test(string name, eb_env env);
     "cycle_counts": return create_target_test(name, env);
     "overflow_fill", "overflow_alternate", "overflow_ecr_wrap", "overflow_commit", "overflow_limit": return create_overflow_test(name, env);
     "rate_meter": return create_status_test(name, env);
-    default: return null;
+    default: return create_cover_test(name, env);
   endcase
 endfunction
