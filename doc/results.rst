@@ -615,7 +615,8 @@ Verification runs
    * - Make target
      - Result
    * - ``make coverage``
-     - line 99.8 %, branch 98.8 % of the RTL (minimum 90 %)
+     - line 100 % (452 of 452), branch 100 % (824 of 824) of the RTL (minimum
+       90 %), and all 42 cover points of the plan hit, none excluded
    * - ``make formal``
      - 15 checks pass
    * - ``make mutants``
@@ -707,6 +708,12 @@ Known issues
      - ``eb_chan_cfg``, ``eb_event_pack``, ``eb_pipe_mem``, ``eb_fir_multiply``,
        ``eb_frame_lane``, ``eb_tag_chain`` and ``eb_timing_tp`` were in a draw
        but no line of theirs was picked.
+   * - Bunch-pattern read in the commit hold-off
+     - ``pattern_read_holdoff`` fails on both builds. A bunch-pattern read that
+       arrives in the hold-off or the copy-back has its address taken at once
+       and its response held, while the model holds the address handshake. The
+       interface says only that such a read waits, so either reading fits it
+       until the specification settles which handshake waits.
    * - Thin layout margins
      - ``eb_readout`` meets setup at WC with 4.7 ps after hold repair, and
        ``eb_slice`` hold at BC with 2.8 ps, so an RTL change in either unit can

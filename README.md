@@ -42,8 +42,9 @@ samples and results for every Level-1 accept.
 - 2x2 jet elements and a 24-bit crossing total, 15-word frames with CRC-16,
   header of crossing n exactly 105 cycles after its channel-0 input word.
 - Readout of 1 to 7 samples plus the result word per channel, 16-deep accept
-  queue with in-order overflow runs, data-lost detection, zero suppression,
-  AXI4-Stream with busy.
+  queue and a 64-entry overflow-run FIFO that give every accept its own event
+  in accept order up to one stated limit (LOST_COUNT counts beyond it),
+  data-lost detection, zero suppression, AXI4-Stream with busy.
 - AXI4-Lite register file with shadow registers committed at the orbit
   boundary, bunch-pattern RAM, test-pulse sequencer, spy and playback memories,
   per-channel rate meters. The C header is `sw/eb_regs.h`.
@@ -85,15 +86,21 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Readout throughput | no accept lost, busy under 1 % of crossings | small 2,597 of 2,597 accepts, busy 0 %; large 512 of 512, busy 0 % | `make test` (`throughput_small`, `throughput_large`) |
 | Efficiency, unsaturated | at least 99.5 % | 99.933 % (small), 99.935 % (large) | `make test` (`efficiency_unsat_*`) |
 | Efficiency, saturated | at least 99 % | 99.485 % (small), 99.470 % (large) | `make test` (`efficiency_sat_*`) |
-| Clock | 600 MHz at the ASAP7 slow corner | met in synthesis on both builds; 12 of 13 units laid out and met at both corners | `make synth`, `make pnr` |
-| Coverage | 90 % of lines and branches | line 99.8 %, branch 98.8 % | `make coverage` |
+| Clock | 600 MHz at the ASAP7 slow corner | every unit of the top laid out, routed with no DRC violation and met at both corners; synthesis met on the small build (1 ps) and missed by 6 ps on the large build | `make pnr`, `make synth` |
+| Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 42 of 42 cover points hit | `make coverage` |
+| Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved; the readout order without a bound in two halves that meet at the descriptor FIFO; 15 checks pass | `make formal` |
+| Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 60 rows in two draws: 49 killed, 9 proved equivalent, 2 waived | `make mutants` |
 
 ## Known issues
 
 The full list, with reasons, is in `doc/results.rst` (Known issues). In short:
 the latency is identical for every channel in crossings but not in cycles
-(95 to 115, fixed per channel); `eb_readout` does not route, so `make pnr`
-fails; the whole block is laid out only unit by unit; busy does not follow the
-BUSY_CONFIG level rule (`random_busy_*` and `pedestal_busy_*` fail as known
-issues); the later units have no mutant rows yet; the top-level covergroups do
-not yet measure the plan's cover points.
+(95 to 115, fixed per channel); the large build misses the clock in synthesis
+by 6 ps on the paths from `rst_n` to the output lanes; an accept is lost, and
+counted, only past the specification's overflow limit of 64 waiting runs; the
+small-build busy runs (`random_busy_small`, `pedestal_busy_small`) never get to
+compare busy high; a bunch-pattern read in the commit hold-off holds its
+response where the model holds its address (`pattern_read_holdoff_*`); some
+status timing is left open by the interface; seven small RTL files have no
+mutant row. The block is laid out unit by unit from one config and SDC, because
+the small build is far past 40,000 cells.
