@@ -177,6 +177,17 @@ suppression, after clamping). An internal and an external accept in one cycle
 leave in two cycles, external first, each stamped with the values of the cycle
 it arrived in.
 
+Inside ``eb_readout`` the accept queue (``eb_accept_queue``) registers each
+accept and, in the next cycle, queues it, counts it in the newest overflow run,
+opens a new run or drops it. The queue has 16 entries and the run FIFO 64, both
+in flip-flops, and a one-bit order FIFO of 128 entries records whether each
+item is a queue entry or a run, so the copy engine takes both kinds in accept
+order. Besides the run's key (ECR count, test-pulse flag and stamped settings)
+we keep the next event number of the newest run in a register, so the
+extension test is one key compare and one 24-bit compare, and no RAM is read to
+decide. ``busy`` also rises while any run waits, since the run FIFO is the only
+limit on overflow.
+
 Each slice sends its sample word at offset 24 and its result word and tower ET
 at offset 79 to the chip-level units. In a given cycle every slice presents the
 same channel slot ``c``, so the chip units see global channels ``15s + c`` for
