@@ -714,6 +714,13 @@ Known issues
        and its response held, while the model holds the address handshake. The
        interface says only that such a read waits, so either reading fits it
        until the specification settles which handshake waits.
+   * - CI takes longer than half an hour
+     - One ``.ci/run`` of ``make lint test test-second elab coverage formal
+       mutants`` took 2,488 s on an 8-core machine with nothing else running.
+       The test targets take about 20 minutes, most of it in building the two
+       top-level testbenches, the formal proofs about 10 (the accept-queue
+       order proof alone 456 s) and coverage and mutants about 6 each. Every
+       mutant row still builds its own simulation.
    * - Thin layout margins
      - ``eb_readout`` meets setup at WC with 4.7 ps after hold repair, and
        ``eb_slice`` hold at BC with 2.8 ps, so an RTL change in either unit can
