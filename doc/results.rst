@@ -717,10 +717,11 @@ Known issues
    * - CI takes longer than half an hour
      - One ``.ci/run`` of ``make lint test test-second elab coverage formal
        mutants`` took 2,488 s on an 8-core machine with nothing else running.
-       The test targets take about 20 minutes, most of it in building the two
-       top-level testbenches, the formal proofs about 10 (the accept-queue
-       order proof alone 456 s) and coverage and mutants about 6 each. Every
-       mutant row still builds its own simulation.
+       Read from the log as it ran, lint, the tests, the second simulator,
+       elaboration and coverage together ended within 27 minutes, the formal
+       proofs took up to the 36th (the accept-queue order proof alone 456 s)
+       and the mutants the last 6. Every mutant row still builds its own
+       simulation.
    * - Thin layout margins
      - ``eb_readout`` meets setup at WC with 4.7 ps after hold repair, and
        ``eb_slice`` hold at BC with 2.8 ps, so an RTL change in either unit can
