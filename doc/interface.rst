@@ -181,23 +181,61 @@ the same kind in consecutive cycles are two strobes.
 Reset
 -----
 
-``rst_n`` is synchronous and active low. It resets every counter, every piece of
-control state, every shadow and active configuration value to its default, and
-every per-channel history to zero. RAM contents are not reset. While ``rst_n``
-is low:
+``rst_n`` is synchronous and active low. We say that ``rst_n`` is low in cycle
+``t`` when the rising edge that ends cycle ``t`` samples it low. The port drives
+only a reset tree of two register stages, with one branch for every slice and
+one for every chip-level unit (timing, tag chain, sums, framing, readout,
+registers), so the units see the reset two cycles after the port. The reset
+clears every counter, every piece of control state, every shadow and active
+configuration value and every per-channel history. RAM contents are not reset.
 
-* ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``,
-  ``s_axil_rvalid`` and ``m_axis_tvalid`` are low,
-* ``busy`` is high and ``irq`` and ``tp_fire`` are low,
-* strobes are ignored,
-* ``m_tower_data``, ``m_jet_data`` and ``m_lane_sof`` are zero.
+The ports that take or offer transfers are closed in every cycle in which
+``rst_n`` or either stage of the branch behind them is low. While closed,
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``,
+``s_axil_rvalid`` and ``m_axis_tvalid`` are low, the strobes (``bcr_strobe``,
+``ecr_strobe``, ``l1a_strobe``, ``tp_request``) are ignored, and
+``s_axil_bready``, ``s_axil_rready`` and ``m_axis_tready`` have no effect. The
+other outputs come from registers of the units and take their reset values
+only when the reset reaches the units.
 
-In the first cycle after reset (the first edge with ``rst_n`` high) the block
-samples strobes and may accept an AXI4-Lite address. A read in that cycle
-returns reset values. An accept in that cycle yields an event with the
-data-lost flag, because the pipeline memory holds no written rows yet.
-``busy`` stays high after reset until 128 crossings of the pipeline memory have
-been written, then follows the rules of the readout section.
+.. list-table:: Reset timing, ``rst_n`` low from cycle ``t`` to cycle ``u - 1``
+   :header-rows: 1
+
+   * - Cycles
+     - Ports
+     - Units
+     - ``m_tower_data``, ``m_jet_data``, ``m_lane_sof``, ``busy``, ``irq``, ``tp_fire``
+   * - ``t`` to ``t + 2``
+     - closed
+     - run on (the reset has not reached them)
+     - follow the units
+   * - ``t + 3`` to ``u + 1``
+     - closed
+     - in reset
+     - lanes zero, ``m_lane_sof``, ``irq`` and ``tp_fire`` low, ``busy`` high
+   * - ``u + 2`` on
+     - open
+     - run from their reset state
+     - as in normal operation
+
+A reset of one cycle (``u = t + 1``) resets the whole block: the ports are
+closed in cycles ``t`` to ``t + 2`` and ``t + 3`` is the first cycle after
+reset. The tree holds no reset of its own, so after power-up ``rst_n`` must be
+low for at least one cycle, with the clock running, before the outputs are
+known.
+
+A transfer in flight when ``rst_n`` falls is cut off. A write or read whose
+address was taken before cycle ``t`` gets no response, and the master must be
+reset with the block. A write taken before cycle ``t`` to a memory that is not
+reset (bunch pattern, spy, playback) may or may not have landed. An event cut
+short by the reset is never completed (see Readout, Reset).
+
+In the first cycle after reset, ``u + 2``, the block samples strobes and may
+take an AXI4-Lite address. A read in that cycle returns reset values. An accept
+in that cycle yields an event with the data-lost flag, because the pipeline
+memory holds no written rows yet. ``busy`` stays high after reset until 128
+crossings of the pipeline memory have been written, then follows the rules of
+the readout section.
 
 After reset the bunch-pattern RAM is cleared (both banks, 256 port cycles).
 Until the clear ends every crossing reads as filled (empty bit zero) and
@@ -211,8 +249,8 @@ length minus 1), a 12-bit free-running crossing index that ignores the orbit
 (it wraps at 4096), the orbit count (24 bits) and the event number (a 24-bit
 count and an 8-bit ECR count).
 
-After reset the counters run freely: the first cycle after reset is phase 0 of
-crossing 0, index 0. We call ``T0(n)`` the cycle in which the counters show
+After reset the counters run freely: the first cycle after reset (cycle ``u + 2``
+of the Reset section) is phase 0 of crossing 0, index 0. We call ``T0(n)`` the cycle in which the counters show
 phase 0 of crossing ``n``.
 
 BCR rules
@@ -517,10 +555,11 @@ The header flags come from the timing tag of the crossing: empty from the
 active bunch pattern, test pulse when ``tp_fire`` was asserted in that crossing,
 commit when a commit took effect at that crossing. Not valid is set when the
 crossing's input arrived before the timing unit was synchronized or during
-reset. A not-valid frame has a zero payload and a correct CRC. After reset the
-lanes send zero, and the first frame header leaves in the first cycle after
-reset (105 cycles is exactly 7 crossings, so header cycles are the phase-0
-cycles). Frames of crossings whose input was due before or during reset carry
+reset. A not-valid frame has a zero payload and a correct CRC. The lanes and
+``m_lane_sof`` come from registers, so in the first cycle after reset they are
+still zero. They stay zero until the first frame header, which leaves in the
+next phase-0 cycle (105 cycles is exactly 7 crossings, so header cycles are the
+phase-0 cycles), ``T0(1)`` unless a BCR moves the phase. Frames of crossings whose input was due before or during reset carry
 crossing number 0 and are not valid, and so are the frames of crossings before
 the first BCR, which carry the free-running crossing number. The first BCR after reset may cut short a
 frame that is not valid, because it moves the phase.
@@ -539,9 +578,11 @@ While the commit passes through the pipeline, in cycles ``T0(B)`` to
 ``T0(B) + 127``, writes to shadow registers, to ``COMMIT`` and to the bunch
 pattern are held off: the write handshake is not completed (AWREADY and WREADY
 stay low) until then. ``COMMIT.holdoff`` reads 1 in that time. Reads are never
-held off, except reads of the bunch pattern, which wait like its writes (see
-below). A commit request also waits for the end of the bunch-pattern clear
-after reset.
+held off, except reads of the bunch pattern. Such a read has its address taken
+like any other read (``ARREADY`` does not wait), and its response waits:
+``RVALID`` rises only after the hold-off, the copy-back and the clear after
+reset have ended, and the data are those of the shadow bank at that time. A
+commit request also waits for the end of the bunch-pattern clear after reset.
 
 Each function switches at a fixed crossing:
 
@@ -1168,6 +1209,10 @@ Meeting requests
      - the order is free: the read returns the old or the new value
    * - Bunch-pattern write during the copy-back or the clear after reset
      - handshake delayed until the copy ends
+   * - Bunch-pattern read during the hold-off, the copy-back or the clear after
+       reset
+     - address taken at once, response delayed until they end, then the shadow
+       bank as it is then
    * - Sticky-flag clear in the cycle of a new error
      - the flag stays set
    * - Commit request while a commit is pending
