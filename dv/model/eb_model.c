@@ -1348,8 +1348,8 @@ static void check_holdoff(eb_model *m, uint32_t addr, const char *what) {
                  what, addr, (long long)(m->cycle - m->holdoff_from));
 }
 
-static void check_pattern_access(eb_model *m, uint32_t addr, int64_t cycle, const char *what) {
-    const timing_t *t = &m->timing[(uint64_t)cycle & (TIMING_RING - 1)];
+/* hold-off, copy-back and clear after reset */
+static void check_pattern_held(eb_model *m, uint32_t addr, int64_t cycle, const char *what) {
     if (cycle >= m->holdoff_from && cycle < m->holdoff_from + 128)
         mismatch(m, "bunch-pattern %s at 0x%04x at edge %lld, %lld cycles after the commit boundary "
                     "(expected held until T0(B)+128)",
@@ -1358,6 +1358,11 @@ static void check_pattern_access(eb_model *m, uint32_t addr, int64_t cycle, cons
         mismatch(m, "bunch-pattern %s at 0x%04x at edge %lld, %lld cycles after the clear or copy "
                     "began (expected held until it ends)",
                  what, addr, (long long)cycle, (long long)(cycle - m->pattern_from));
+}
+
+/* last crossing of the orbit */
+static void check_pattern_boundary(eb_model *m, uint32_t addr, int64_t cycle, const char *what) {
+    const timing_t *t = &m->timing[(uint64_t)cycle & (TIMING_RING - 1)];
     /* AW and W may complete up to two cycles apart, so the check starts at phase 11 */
     if (m->cycle - cycle < TIMING_RING && t->valid && t->pattern_wait && t->phase >= 11)
         mismatch(m, "bunch-pattern %s at 0x%04x at edge %lld, phase %d of the last crossing of the "
@@ -1454,7 +1459,8 @@ int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb) {
     }
     case R_PATTERN: {
         uint32_t *reg = &m->shadow.pattern[r.index];
-        check_pattern_access(m, addr, m->cycle, "write");
+        check_pattern_held(m, addr, m->cycle, "write");
+        check_pattern_boundary(m, addr, m->cycle, "write");
         *reg = (*reg & ~bytes) | (data & bytes);
         return EB_MODEL_OKAY;
     }
@@ -1566,7 +1572,9 @@ int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
         break;
     case R_GLOBAL: *data = m->shadow.global[r.index]; break;
     case R_PATTERN:
-        check_pattern_access(m, addr, (int64_t)ar_cycle, "read");
+        /* the address is taken at once and the response waits, so the data are read now */
+        check_pattern_held(m, addr, m->cycle, "read response");
+        check_pattern_boundary(m, addr, (int64_t)ar_cycle, "read");
         *data = m->shadow.pattern[r.index];
         break;
     case R_CHANNEL: *data = m->shadow.channel[r.index][r.word]; break;
@@ -2069,6 +2077,11 @@ int eb_model_orbit_length(eb_model *m) {
 int64_t eb_model_t0(eb_model *m, int64_t seq) {
     const crossing_t *r = record_if(m, seq);
     return r ? r->t0 : -1;
+}
+
+int64_t eb_model_pattern_free(eb_model *m) {
+    int64_t holdoff_end = m->holdoff_from + 128, copy_end = m->pattern_from + 256;
+    return holdoff_end > copy_end ? holdoff_end : copy_end;
 }
 
 int eb_model_channel_flag(eb_model *m, int channel) {

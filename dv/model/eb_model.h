@@ -117,6 +117,9 @@ int eb_model_synchronized(eb_model *m);
 int eb_model_lane_state(eb_model *m, int lane); /* 0 unlocked, 1 check, 2 locked */
 int eb_model_orbit_length(eb_model *m);  /* active, in crossings */
 int64_t eb_model_t0(eb_model *m, int64_t seq); /* edge of phase 0 of a crossing, -1 unknown */
+/* First edge on which a bunch-pattern access held by the hold-off, the copy-back or the clear
+ * after reset may complete */
+int64_t eb_model_pattern_free(eb_model *m);
 
 /* Sticky error flag of global channel g */
 int eb_model_channel_flag(eb_model *m, int channel);
