@@ -708,12 +708,6 @@ Known issues
      - ``eb_chan_cfg``, ``eb_event_pack``, ``eb_pipe_mem``, ``eb_fir_multiply``,
        ``eb_frame_lane``, ``eb_tag_chain`` and ``eb_timing_tp`` were in a draw
        but no line of theirs was picked.
-   * - Bunch-pattern read in the commit hold-off
-     - ``pattern_read_holdoff`` fails on both builds. A bunch-pattern read that
-       arrives in the hold-off or the copy-back has its address taken at once
-       and its response held, while the model holds the address handshake. The
-       interface says only that such a read waits, so either reading fits it
-       until the specification settles which handshake waits.
    * - CI takes longer than half an hour
      - One ``.ci/run`` of ``make lint test test-second elab coverage formal
        mutants`` took 2,488 s on an 8-core machine with nothing else running.

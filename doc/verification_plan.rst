@@ -276,8 +276,11 @@ Test cases
        orbit, and a write during the copy-back after a commit
      - FN-TM-02, FN-RG-01
    * - ``pattern_read_holdoff``
-     - a bunch-pattern read whose address arrives in the cycle after a commit
-       boundary
+     - bunch-pattern reads posted in the clear after reset, in the cycle after
+       a commit boundary and 140 cycles after one, each of a word whose shadow
+       value differs from the bank that the swap leaves behind; the address
+       must be taken as fast as that of a plain register read and RVALID must
+       not rise before the model ends the hold
      - FN-TM-02, FN-RG-02
    * - ``axil_stall``
      - single-byte writes into every writable word of a channel and a lane

@@ -77,8 +77,6 @@ $(call sim_build, tb_small, tb, $(TB_FILES), -GNUM_SLICES=4)
 $(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)
 $(foreach test,$(TOP_TESTS),$(call sim_test, $(test)_small, tb_small, +TEST=$(test) +SEED=1 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
 $(foreach test,$(TOP_TESTS),$(call sim_test, $(test)_large, tb_large, +TEST=$(test) +SEED=2 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
-KNOWN_FAIL.pattern_read_holdoff_small := the register file takes the address of a bunch-pattern read in the hold-off and copy-back and holds the response instead
-KNOWN_FAIL.pattern_read_holdoff_large := the register file takes the address of a bunch-pattern read in the hold-off and copy-back and holds the response instead
 
 # busy against the BUSY_CONFIG level and queue rules, on the stimulus of the random and pedestal tests
 BUSY_TESTS := random pedestal

@@ -52,6 +52,7 @@ class eb_axil_txn;
   int            aw_wait;
   int            w_wait;
   longint        ar_cycle;
+  longint        r_valid_cycle      = -1;
   longint        done_cycle;
 endclass
 
@@ -130,6 +131,7 @@ class eb_axil_master;
         read_now.ar_done  = 1;
         read_now.ar_cycle = cycle;
       end
+      if (vif.rvalid === 1'b1 && read_now.r_valid_cycle < 0) read_now.r_valid_cycle = cycle;
       if (vif.rvalid === 1'b1 && vif.rready) begin
         if (!read_now.ar_done)
           sb.error($sformatf("AXI read of 0x%04x", read_now.addr), "R after AR",

@@ -65,6 +65,7 @@ package eb_tb_pkg;
     chandle m,
     longint seq
   );
+  import "DPI-C" function longint eb_model_pattern_free(chandle m);
   import "DPI-C" function int eb_model_channel_flag(
     chandle m,
     int channel

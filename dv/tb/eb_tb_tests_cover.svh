@@ -136,20 +136,92 @@ class eb_test_pattern_access extends eb_test_base;
   endtask
 endclass
 
-// A bunch-pattern read whose address arrives in the cycle after a commit
-// boundary. The read must wait for the hold-off and the copy-back.
+// Bunch-pattern reads in the clear after reset, in the commit hold-off and in
+// the copy-back, each of a word whose shadow value differs from the bank that
+// the swap leaves behind. The address must be taken at once and the response
+// must wait for the end of the hold.
 class eb_test_pattern_read_holdoff extends eb_test_base;
+  int plain_wait;
+
   function new(eb_env env);
     super.new(env, "pattern_read_holdoff");
     min_events = 1;
   endfunction
 
+  task timed_read(bit [15:0] addr, output eb_axil_txn t, output longint posted);
+    env.wait_axil_idle();
+    posted = env.cycle;
+    t = env.axil.post_read(addr);
+    while (!t.done) begin
+      env.wait_cycles(1);
+      check_stop();
+    end
+  endtask
+
+  // The scoreboard compares the data with the shadow bank at the response.
+  // Where the read was posted in reset, the address wait includes the closed
+  // ports and is not compared.
+  task held_read(int word, string where, bit timed);
+    eb_axil_txn t;
+    longint posted;
+    longint free_from;
+    timed_read(REG_BUNCH_PATTERN + 16'(4 * word), t, posted);
+    free_from = eb_model_pattern_free(env.sb.model);
+    $display(
+        "%s: read of word %0d posted at %0d, AR at %0d, RVALID at %0d, free from %0d, data %08x",
+        where, word, posted, t.ar_cycle, t.r_valid_cycle, free_from, t.rdata);
+    if (t.aborted) fail($sformatf("%s: the read was cut off", where));
+    else if (t.ar_cycle >= free_from)
+      fail($sformatf("%s: the read address was taken at %0d, not before the hold ended at %0d",
+                     where, t.ar_cycle, free_from));
+    else if (timed && t.ar_cycle - posted > plain_wait)
+      fail($sformatf("%s: the read address waited %0d cycles, a plain register read %0d", where,
+                     t.ar_cycle - posted, plain_wait));
+    else if (t.r_valid_cycle < free_from)
+      fail($sformatf("%s: RVALID rose at %0d, before the hold ended at %0d", where,
+                     t.r_valid_cycle, free_from));
+  endtask
+
+  task wait_commit_boundary();
+    while (eb_model_pattern_free(env.sb.model) <= env.cycle) begin
+      env.wait_cycles(1);
+      check_stop();
+    end
+  endtask
+
   virtual task body();
-    bit [31:0] value;
+    eb_axil_txn t;
+    longint posted;
+    timed_read(REG_ID, t, posted);
+    plain_wait = int'(t.ar_cycle - posted);
+
+    // clear after reset
+    env.write(REG_BUNCH_PATTERN + 16'(4 * 5), 32'hDEAD_BEEF);
+    env.reset_edges = 6;
+    env.wait_cycles(2);
+    held_read(5, "clear after reset", 0);
+    program_globals();
+    program_channels();
+    commit();
+    synchronize();
+    wait_lock();
+
+    // commit hold-off
     env.write(REG_BUNCH_PATTERN, 32'h0000_00F0);
     commit();
-    env.wait_front_end(0, 0);
-    env.read(REG_BUNCH_PATTERN, value);
+    wait_commit_boundary();
+    env.write(REG_BUNCH_PATTERN, 32'h0000_0F00);
+    commit();
+    wait_commit_boundary();
+    held_read(0, "commit hold-off", 1);
+
+    // copy-back, after the hold-off
+    env.write(REG_BUNCH_PATTERN + 16'(4 * 127), 32'h8000_0001);
+    commit();
+    wait_commit_boundary();
+    env.wait_cycles(140);
+    held_read(127, "copy-back", 1);
+
     accept();
     run_crossings(10);
   endtask
