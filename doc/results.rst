@@ -687,13 +687,6 @@ Known issues
        and it cannot join the newest one. ``overflow_limit`` shows it. A run
        reaching 65,535 accepts is in the model but not tested at the top level,
        because the model's occupancy walk is quadratic in the run length.
-   * - Busy never compared high on the small build
-     - ``random_busy_small`` and ``pedestal_busy_small`` fail because the model
-       can never prove busy must be high there: both derandomizer groups of a
-       small event may already be loaded when it starts, and these tests never
-       back the stream up far enough to prove BUSY_CONFIG.queue entries
-       waiting. No wrong busy value was seen. A stretch of held TREADY in these
-       runs would close it.
    * - Status timing left open
      - The interface does not give the cycle at which a tracker update, a gate
        copy or a spy trigger shows, so the model accepts a window (see the

@@ -156,7 +156,8 @@ Test cases
      - constrained-random pulses, settings, skews, parity errors, lane loss,
        ECRs, flag clears, accepts and TREADY, and a reset with an AXI access and
        an accept in the first cycle after it; PED_VALUE and PED_AVERAGE reads,
-       and SPY_DATA reads of sample rings frozen by ``COMMAND.spy``
+       SPY_DATA reads of sample rings frozen by ``COMMAND.spy``, and every tenth
+       step a backlog (see Status reads and busy)
      - all FN, FN-RS-01
    * - ``reset``
      - resets at random points in traffic
@@ -231,13 +232,15 @@ Test cases
      - FN-RG-01
    * - ``pedestal``
      - pedestal tracker through the block, with PED_VALUE and PED_AVERAGE reads
-       of random channels in every orbit and SPY_DATA reads of result rings
+       of random channels in every orbit, SPY_DATA reads of result rings and
+       one backlog
      - FN-PD-01
    * - ``random_busy``, ``pedestal_busy``
      - the ``random`` and ``pedestal`` runs again (``+STATUS_BUSY=1``), with
        busy compared on every edge after the first 128 crossings where the
        level, queue and run FIFO rules settle it; the busy level is drawn below
-       half an event so that it switches while each event streams out
+       half an event so that it switches while each event streams out, and a
+       run fails unless busy was compared both high and low
      - FN-RO-05
    * - ``rate_meter``
      - rate meters at thresholds 0, 1, 300 and 1023 with gates of 1, 2, 1 (as 0)
@@ -366,6 +369,14 @@ A queue entry or run surely still waits when the derandomizer cannot yet have
 had room for it, or when it lies more than 18 items beyond the last completed
 one. That is the output stage, the 16 descriptor slots and one more, because
 the output stage may let go of an item while its trailer waits for the port.
+
+In the small build an event may load both of its groups into the record
+buffers as soon as it starts, so the fill never proves busy high there. The
+``random`` and ``pedestal`` tests therefore add backlogs: TREADY is held low
+while BUSY_CONFIG.queue + 19 accepts arrive three crossings apart, and for two
+crossings after the last. With 18 items ahead of them, at least
+BUSY_CONFIG.queue + 1 queue entries then surely wait, or a run opens once the
+queue is full.
 
 Formal proofs (``make formal``) cover IV-01 on ``eb_decide``, IV-02 on
 ``eb_accept_queue`` with a four-deep queue and across the whole readout, and

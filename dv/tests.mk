@@ -82,8 +82,6 @@ $(foreach test,$(TOP_TESTS),$(call sim_test, $(test)_large, tb_large, +TEST=$(te
 BUSY_TESTS := random pedestal
 $(foreach test,$(BUSY_TESTS),$(call sim_test, $(test)_busy_small, tb_small, +TEST=$(test) +SEED=1 +STATUS_BUSY=1 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
 $(foreach test,$(BUSY_TESTS),$(call sim_test, $(test)_busy_large, tb_large, +TEST=$(test) +SEED=2 +STATUS_BUSY=1 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
-KNOWN_FAIL.random_busy_small := busy is never compared high after the first 128 crossings, because both derandomizer groups of an event may be loaded when it starts and the stream never backs up far enough to prove BUSY_CONFIG.queue entries waiting
-KNOWN_FAIL.pedestal_busy_small := busy is never compared high after the first 128 crossings, because both derandomizer groups of an event may be loaded when it starts and the stream never backs up far enough to prove BUSY_CONFIG.queue entries waiting
 
 # the model's filter and CRC against scipy.signal.lfilter and binascii.crc_hqx
 TESTS += crosscheck

@@ -945,6 +945,7 @@ class eb_test_pedestal extends eb_test_base;
       env.read(channel_address(4 * i + 1, WORD_CH_STATUS), value);
       status.read_pedestals(6);
     end
+    status.backlog();
     status.spy_capture(24);
     // drop the software mask and the delays again at one boundary
     for (int g = 0; g < 15 * knobs.num_slices; g++)

@@ -20,11 +20,12 @@ class eb_status_reads;
     eb_model_status_enable(env.sb.model, 1, busy_rules);
   endfunction
 
-  // pedestal reads now and then, and a spy capture every sixth step
+  // pedestal reads now and then, a spy capture every sixth step and a backlog every tenth
   task step();
     steps++;
     if ($urandom_range(0, 1) == 0) read_pedestals(4);
     if (steps % 6 == 2) spy_capture(24);
+    if (steps % 10 == 5) backlog();
   endtask
 
   function longint stat(int which);
@@ -37,6 +38,23 @@ class eb_status_reads;
     busy_level = $urandom_range(1, event_beats / 2);
     busy_queue = $urandom_range(1, 16);
     void'(env.axil.post_write(REG_BUSY_CONFIG, 32'(busy_level) | (32'(busy_queue) << 16)));
+  endtask
+
+  // TREADY held low while accepts arrive every three crossings. The output
+  // stage and the 16 descriptor slots take the first 17, and the model allows
+  // one more, so BUSY_CONFIG.queue + 2 further accepts make the queue provably
+  // hold at least BUSY_CONFIG.queue entries (or open a run once it is full).
+  // We need this on the small build, where an event may load both of its
+  // derandomizer groups as it starts, so the level rule alone never settles busy.
+  task backlog();
+    int accepts = 17 + busy_queue + 2;
+    env.sink.stalled = 1;
+    repeat (accepts) begin
+      test.accept();
+      test.run_crossings(3);
+    end
+    test.run_crossings(2);
+    env.sink.stalled = 0;
   endtask
 
   task read_pedestals(int channels);
