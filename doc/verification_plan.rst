@@ -280,10 +280,10 @@ Test cases
      - FN-TM-02, FN-RG-01
    * - ``pattern_read_holdoff``
      - bunch-pattern reads posted in the clear after reset, in the cycle after
-       a commit boundary and 140 cycles after one, each of a word whose shadow
-       value differs from the bank that the swap leaves behind; the address
-       must be taken as fast as that of a plain register read and RVALID must
-       not rise before the model ends the hold
+       a commit boundary and 140 cycles after one, each of a word that the
+       clear or the copy-back changes; the address must be taken as fast as
+       that of a plain register read and RVALID must not rise before the model
+       ends the hold
      - FN-TM-02, FN-RG-02
    * - ``axil_stall``
      - single-byte writes into every writable word of a channel and a lane

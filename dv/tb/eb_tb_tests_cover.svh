@@ -137,9 +137,9 @@ class eb_test_pattern_access extends eb_test_base;
 endclass
 
 // Bunch-pattern reads in the clear after reset, in the commit hold-off and in
-// the copy-back, each of a word whose shadow value differs from the bank that
-// the swap leaves behind. The address must be taken at once and the response
-// must wait for the end of the hold.
+// the copy-back, each of a word that the clear or the copy-back changes. The
+// address must be taken at once and the response must wait for the end of the
+// hold.
 class eb_test_pattern_read_holdoff extends eb_test_base;
   int plain_wait;
 
