@@ -687,13 +687,6 @@ Known issues
        and it cannot join the newest one. ``overflow_limit`` shows it. A run
        reaching 65,535 accepts is in the model but not tested at the top level,
        because the model's occupancy walk is quadratic in the run length.
-   * - Busy never compared high on the small build
-     - ``random_busy_small`` and ``pedestal_busy_small`` fail because the model
-       can never prove busy must be high there: both derandomizer groups of a
-       small event may already be loaded when it starts, and these tests never
-       back the stream up far enough to prove BUSY_CONFIG.queue entries
-       waiting. No wrong busy value was seen. A stretch of held TREADY in these
-       runs would close it.
    * - Status timing left open
      - The interface does not give the cycle at which a tracker update, a gate
        copy or a spy trigger shows, so the model accepts a window (see the
@@ -708,12 +701,6 @@ Known issues
      - ``eb_chan_cfg``, ``eb_event_pack``, ``eb_pipe_mem``, ``eb_fir_multiply``,
        ``eb_frame_lane``, ``eb_tag_chain`` and ``eb_timing_tp`` were in a draw
        but no line of theirs was picked.
-   * - Bunch-pattern read in the commit hold-off
-     - ``pattern_read_holdoff`` fails on both builds. A bunch-pattern read that
-       arrives in the hold-off or the copy-back has its address taken at once
-       and its response held, while the model holds the address handshake. The
-       interface says only that such a read waits, so either reading fits it
-       until the specification settles which handshake waits.
    * - CI takes longer than half an hour
      - One ``.ci/run`` of ``make lint test test-second elab coverage formal
        mutants`` took 2,488 s on an 8-core machine with nothing else running.

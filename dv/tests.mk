@@ -77,15 +77,11 @@ $(call sim_build, tb_small, tb, $(TB_FILES), -GNUM_SLICES=4)
 $(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)
 $(foreach test,$(TOP_TESTS),$(call sim_test, $(test)_small, tb_small, +TEST=$(test) +SEED=1 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
 $(foreach test,$(TOP_TESTS),$(call sim_test, $(test)_large, tb_large, +TEST=$(test) +SEED=2 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
-KNOWN_FAIL.pattern_read_holdoff_small := the register file takes the address of a bunch-pattern read in the hold-off and copy-back and holds the response instead
-KNOWN_FAIL.pattern_read_holdoff_large := the register file takes the address of a bunch-pattern read in the hold-off and copy-back and holds the response instead
 
 # busy against the BUSY_CONFIG level and queue rules, on the stimulus of the random and pedestal tests
 BUSY_TESTS := random pedestal
 $(foreach test,$(BUSY_TESTS),$(call sim_test, $(test)_busy_small, tb_small, +TEST=$(test) +SEED=1 +STATUS_BUSY=1 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
 $(foreach test,$(BUSY_TESTS),$(call sim_test, $(test)_busy_large, tb_large, +TEST=$(test) +SEED=2 +STATUS_BUSY=1 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
-KNOWN_FAIL.random_busy_small := busy is never compared high after the first 128 crossings, because both derandomizer groups of an event may be loaded when it starts and the stream never backs up far enough to prove BUSY_CONFIG.queue entries waiting
-KNOWN_FAIL.pedestal_busy_small := busy is never compared high after the first 128 crossings, because both derandomizer groups of an event may be loaded when it starts and the stream never backs up far enough to prove BUSY_CONFIG.queue entries waiting
 
 # the model's filter and CRC against scipy.signal.lfilter and binascii.crc_hqx
 TESTS += crosscheck
