@@ -158,6 +158,12 @@ class eb_test_base;
       waited += 15;
       check_stop();
     end
+    if (eb_model_events_pending(env.sb.model) > 0)
+      fail($sformatf(
+          "%0d events still pending %0d cycles into the drain",
+          eb_model_events_pending(env.sb.model),
+          waited
+      ));
     env.wait_cycles(200);
   endtask
 
