@@ -33,4 +33,5 @@ rtl/eb_derand.v
 rtl/eb_event_pack.v
 rtl/eb_event_out.v
 rtl/eb_readout.v
+rtl/eb_reset_tree.v
 rtl/eb_top.v

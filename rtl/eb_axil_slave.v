@@ -156,14 +156,12 @@ module eb_axil_slave #(
   assign rd_req_valid   = (read_state_reg == READ_REQUEST);
   assign rd_req_addr    = read_addr_reg;
 
-  // Ready and valid are gated with rst_n so that they are low in the first
-  // cycle of a reset too, before the state registers have been cleared.
-  assign s_axil_awready = rst_n && write_request && wr_req_ready;
-  assign s_axil_wready  = rst_n && write_request && wr_req_ready;
-  assign s_axil_bvalid  = rst_n && (write_state_reg == WRITE_RESPONSE);
+  assign s_axil_awready = write_request && wr_req_ready;
+  assign s_axil_wready  = write_request && wr_req_ready;
+  assign s_axil_bvalid  = (write_state_reg == WRITE_RESPONSE);
   assign s_axil_bresp   = bresp_reg;
-  assign s_axil_arready = rst_n && (read_state_reg == READ_IDLE);
-  assign s_axil_rvalid  = rst_n && (read_state_reg == READ_RESPONSE);
+  assign s_axil_arready = (read_state_reg == READ_IDLE);
+  assign s_axil_rvalid  = (read_state_reg == READ_RESPONSE);
   assign s_axil_rdata   = rdata_reg;
   assign s_axil_rresp   = rresp_reg;
 

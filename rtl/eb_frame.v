@@ -3,8 +3,10 @@
 // crossing index. At the header cycle every lane loads its payload from the
 // bank of the frame's crossing, together with the jet elements and the total
 // that eb_sum holds then, and the bank is free again before crossing n+2
-// arrives. Frames are paced by the live phase, so after reset the first header
-// leaves at once and the first BCR may cut a frame short.
+// arrives. The lanes leave from registers that load the word of the next
+// cycle, paced by the phase that the timing unit will show then, so the first
+// BCR may cut a frame short. After reset the lanes stay zero until the next
+// phase 0.
 `include "eb_defs.vh"
 
 module eb_frame #(
@@ -12,11 +14,12 @@ module eb_frame #(
 ) (
     input  wire                                                     clk,
     input  wire                                                     rst_n,
-    // tag_0 paces the frames, tag_79 steers the gather and tag_105 holds the
-    // frame's crossing, so each one uses only some of its fields
+    input  wire [                                  `EB_PHASE_W-1:0] phase_next,
+    // tag_79 steers the gather, tag_104 gives the header of the next cycle and
+    // tag_105 picks the payload, so each one uses only some of its fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                                    `EB_TAG_W-1:0] tag_0,
     input  wire [                                    `EB_TAG_W-1:0] tag_79,
+    input  wire [                                    `EB_TAG_W-1:0] tag_104,
     input  wire [                                    `EB_TAG_W-1:0] tag_105,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                          NUM_SLICES*`EB_ET_W-1:0] tower_et,
@@ -137,30 +140,39 @@ module eb_frame #(
   end
 
   // frame side
-  wire [`EB_PHASE_W-1:0] frame_phase = tag_0[`EB_TAG_PHASE];
-  wire frame_start = (frame_phase == 0);
-  wire frame_end = (frame_phase == LAST_PHASE);
+  wire frame_start_next = (phase_next == 0);
+  wire frame_end_next = (phase_next == LAST_PHASE);
+  reg  sof_reg;
+  reg  framing_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sof_reg <= 1'b0;
+      framing_reg <= 1'b0;
+    end else begin
+      sof_reg <= frame_start_next;
+      if (frame_start_next) begin
+        framing_reg <= 1'b1;
+      end
+    end
+  end
+
+  wire frame_start = sof_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`EB_INDEX_W-1:0] frame_index = tag_105[`EB_TAG_INDEX];
   /* verilator lint_on UNUSEDSIGNAL */
   wire frame_bank = frame_index[0];
   wire frame_valid = tag_105[`EB_TAG_VALID] & tag_105[`EB_TAG_SYNC];
 
-  // header, common to every lane
-  wire [WORD_W-1:0] header_word;
-  wire [WORD_W-1:0] header_crc;
+  // header of the next cycle, common to every lane
+  wire header_valid_next = tag_104[`EB_TAG_VALID] & tag_104[`EB_TAG_SYNC];
+  wire [WORD_W-1:0] header_word_next;
 
-  assign header_word[`EB_HEADER_CROSSING] = tag_105[`EB_TAG_CROSSING];
-  assign header_word[`EB_HEADER_NOT_VALID] = ~frame_valid;
-  assign header_word[`EB_HEADER_TEST_PULSE] = tag_105[`EB_TAG_TEST_PULSE];
-  assign header_word[`EB_HEADER_EMPTY] = tag_105[`EB_TAG_EMPTY];
-  assign header_word[`EB_HEADER_COMMIT] = tag_105[`EB_TAG_COMMIT];
-
-  eb_crc16_step u_header_crc (
-      .crc     (`EB_CRC_INIT),
-      .word    (header_word),
-      .crc_next(header_crc)
-  );
+  assign header_word_next[`EB_HEADER_CROSSING] = tag_104[`EB_TAG_CROSSING];
+  assign header_word_next[`EB_HEADER_NOT_VALID] = ~header_valid_next;
+  assign header_word_next[`EB_HEADER_TEST_PULSE] = tag_104[`EB_TAG_TEST_PULSE];
+  assign header_word_next[`EB_HEADER_EMPTY] = tag_104[`EB_TAG_EMPTY];
+  assign header_word_next[`EB_HEADER_COMMIT] = tag_104[`EB_TAG_COMMIT];
 
   // payloads from the bank of the frame's crossing
   wire [CHANNELS*ET_W-1:0] frame_towers = frame_bank ? tower_bank1_reg : tower_bank0_reg;
@@ -206,42 +218,39 @@ module eb_frame #(
   end
 
   // output lanes
-  wire [TOWER_LANES*WORD_W-1:0] tower_word;
-  wire [  JET_LANES*WORD_W-1:0] jet_word;
-
   genvar t, j;
   generate
     for (t = 0; t < TOWER_LANES; t = t + 1) begin : gen_tower_lane
       eb_frame_lane u_lane (
-          .clk        (clk),
-          .frame_start(frame_start),
-          .frame_end  (frame_end),
-          .frame_valid(frame_valid),
-          .header_word(header_word),
-          .header_crc (header_crc),
-          .s_payload  (tower_payload[t*PAYLOAD_BITS+:PAYLOAD_BITS]),
-          .m_word     (tower_word[t*WORD_W+:WORD_W])
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .frame_start     (frame_start),
+          .frame_start_next(frame_start_next),
+          .frame_end_next  (frame_end_next),
+          .framing         (framing_reg),
+          .frame_valid     (frame_valid),
+          .header_word_next(header_word_next),
+          .s_payload       (tower_payload[t*PAYLOAD_BITS+:PAYLOAD_BITS]),
+          .m_word          (m_tower_data[t*WORD_W+:WORD_W])
       );
     end
 
     for (j = 0; j < JET_LANES; j = j + 1) begin : gen_jet_lane
       eb_frame_lane u_lane (
-          .clk        (clk),
-          .frame_start(frame_start),
-          .frame_end  (frame_end),
-          .frame_valid(frame_valid),
-          .header_word(header_word),
-          .header_crc (header_crc),
-          .s_payload  (jet_payload[j*PAYLOAD_BITS+:PAYLOAD_BITS]),
-          .m_word     (jet_word[j*WORD_W+:WORD_W])
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .frame_start     (frame_start),
+          .frame_start_next(frame_start_next),
+          .frame_end_next  (frame_end_next),
+          .framing         (framing_reg),
+          .frame_valid     (frame_valid),
+          .header_word_next(header_word_next),
+          .s_payload       (jet_payload[j*PAYLOAD_BITS+:PAYLOAD_BITS]),
+          .m_word          (m_jet_data[j*WORD_W+:WORD_W])
       );
     end
   endgenerate
 
-  // The lanes are gated with rst_n itself, because the first cycle after
-  // reset already carries a header and no register can tell it from reset.
-  assign m_tower_data = {TOWER_LANES * WORD_W{rst_n}} & tower_word;
-  assign m_jet_data   = {JET_LANES * WORD_W{rst_n}} & jet_word;
-  assign m_lane_sof   = rst_n & frame_start;
+  assign m_lane_sof = sof_reg;
 
 endmodule

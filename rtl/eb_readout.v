@@ -366,10 +366,8 @@ module eb_readout #(
       .data_lost       (data_lost)
   );
 
-  // TVALID is forced low and busy high in the reset cycles themselves,
-  // before the synchronous reset has reached the registers.
   assign m_axis_tdata  = out_tdata;
-  assign m_axis_tvalid = out_tvalid && rst_n;
+  assign m_axis_tvalid = out_tvalid;
   assign m_axis_tlast  = out_tlast;
 
   // busy
@@ -385,6 +383,6 @@ module eb_readout #(
     end
   end
 
-  assign busy = busy_reg || !rst_n;
+  assign busy = busy_reg;
 
 endmodule

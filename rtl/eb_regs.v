@@ -636,7 +636,7 @@ module eb_regs #(
   assign spy_arm        = command_reg[2];
   assign clear_flags    = command_reg[3];
   assign clear_counters = command_reg[4];
-  assign irq            = rst_n && irq_reg;
+  assign irq            = irq_reg;
 
   // event counters, a clear wins over an increment in the same cycle
   reg [31:0] overflow_count_reg;

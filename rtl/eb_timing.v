@@ -37,6 +37,7 @@ module eb_timing (
     output wire [                 31:0] bp_rsp_rdata,
     // tag and test pulse
     output wire [        `EB_TAG_W-1:0] tag_out,
+    output wire [      `EB_PHASE_W-1:0] phase_next,
     output wire                         tp_fire,
     // accept port
     output wire                         acc_valid,
@@ -96,10 +97,6 @@ module eb_timing (
   wire write_busy;
   wire tp_flag;
   wire internal_accept;
-  wire pattern_ready;
-  wire pattern_rsp_valid;
-  wire tp_fire_int;
-  wire acc_valid_int;
 
   // next crossing
   wire phase_last = (phase_reg == LAST_PHASE);
@@ -109,6 +106,7 @@ module eb_timing (
   wire crossing_start = first_bcr || phase_last;
   wire to_zero = first_bcr || (phase_last && (later_bcr || crossing_last));
   wire [`EB_CROSSING_W-1:0] next_crossing = to_zero ? {`EB_CROSSING_W{1'b0}} : crossing_reg + 1'b1;
+  wire [`EB_PHASE_W-1:0] next_phase = crossing_start ? {`EB_PHASE_W{1'b0}} : phase_reg + 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -121,7 +119,7 @@ module eb_timing (
       phase_error_reg <= 1'b0;
       crossing_error_reg <= 1'b0;
     end else begin
-      phase_reg <= crossing_start ? {`EB_PHASE_W{1'b0}} : phase_reg + 1'b1;
+      phase_reg <= next_phase;
       if (crossing_start) begin
         crossing_reg <= next_crossing;
         index_reg <= index_reg + 1'b1;
@@ -198,7 +196,8 @@ module eb_timing (
   wire [`EB_RO_LATENCY_W-1:0] latency_now = load_globals ? latency_shadow : latency_active_reg;
   wire zs_now = load_globals ? ro_zs : zs_active_reg;
 
-  // bunch pattern
+  // Bunch pattern. Its ready and response valid need no gate, because the
+  // register block on the other side is reset in the same cycle.
   wire request_block = holdoff_reg || (crossing_last && (phase_reg >= BLOCK_PHASE));
 
   eb_pattern u_pattern (
@@ -210,12 +209,12 @@ module eb_timing (
       .commit_swap   (commit_now),
       .request_block (request_block),
       .bp_req_valid  (bp_req_valid),
-      .bp_req_ready  (pattern_ready),
+      .bp_req_ready  (bp_req_ready),
       .bp_req_write  (bp_req_write),
       .bp_req_addr   (bp_req_addr),
       .bp_req_wdata  (bp_req_wdata),
       .bp_req_wstrb  (bp_req_wstrb),
-      .bp_rsp_valid  (pattern_rsp_valid),
+      .bp_rsp_valid  (bp_rsp_valid),
       .bp_rsp_rdata  (bp_rsp_rdata),
       .empty         (empty),
       .pattern_busy  (pattern_busy_int),
@@ -235,7 +234,7 @@ module eb_timing (
       .tp_delay       (tp_delay),
       .tp_count       (tp_count),
       .tp_spacing     (tp_spacing),
-      .tp_fire        (tp_fire_int),
+      .tp_fire        (tp_fire),
       .tp_flag        (tp_flag),
       .internal_accept(internal_accept)
   );
@@ -253,7 +252,7 @@ module eb_timing (
       .pre            (pre_now),
       .latency        (latency_now),
       .zs             (zs_now),
-      .acc_valid      (acc_valid_int),
+      .acc_valid      (acc_valid),
       .acc_event      (acc_event),
       .acc_ecr        (acc_ecr),
       .acc_crossing   (acc_crossing),
@@ -267,8 +266,8 @@ module eb_timing (
       .ecr_count      (ecr_count)
   );
 
-  // The valid bit follows rst_n itself, because the first cycle after reset
-  // already carries a valid tag while every register still shows reset.
+  // The valid bit is the unit's own reset, because the first cycle after
+  // reset already carries a valid tag while every register still shows reset.
   assign tag_out[`EB_TAG_PHASE] = phase_reg;
   assign tag_out[`EB_TAG_CROSSING] = crossing_reg;
   assign tag_out[`EB_TAG_INDEX] = index_reg;
@@ -279,12 +278,8 @@ module eb_timing (
   assign tag_out[`EB_TAG_SYNC] = sync_reg;
   assign tag_out[`EB_TAG_VALID] = rst_n;
 
-  // Registered outputs still show their last value in the first reset cycle,
-  // so the handshakes and pulses are gated with rst_n itself.
-  assign bp_req_ready = pattern_ready && rst_n;
-  assign bp_rsp_valid = pattern_rsp_valid && rst_n;
-  assign tp_fire = tp_fire_int && rst_n;
-  assign acc_valid = acc_valid_int && rst_n;
+  // The framing loads its output words a cycle ahead, paced by this phase.
+  assign phase_next = next_phase;
 
   assign orbit_length_active = orbit_last_reg;
   assign synchronized = sync_reg;

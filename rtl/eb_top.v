@@ -3,6 +3,8 @@
 // and hand their sample words to the readout and their results to the sums,
 // the framing, the readout and the rate meters. The register block reaches
 // the slices over one configuration bus, whose read data is ORed here.
+// rst_n drives only the reset tree, and the transfer ports stay closed while
+// the reset passes through it.
 `include "eb_defs.vh"
 
 module eb_top #(
@@ -57,6 +59,53 @@ module eb_top #(
   localparam OFF_RESULT_OUT = `EB_OFF_RESULT_OUT;
   localparam OFF_FRAME_HEADER = `EB_OFF_FRAME_HEADER;
 
+  // reset tree, one branch per slice and per chip-level unit
+  localparam BRANCH_TIMING = NUM_SLICES;
+  localparam BRANCH_TAGS = NUM_SLICES + 1;
+  localparam BRANCH_SUMS = NUM_SLICES + 2;
+  localparam BRANCH_FRAME = NUM_SLICES + 3;
+  localparam BRANCH_READOUT = NUM_SLICES + 4;
+  localparam BRANCH_REGS = NUM_SLICES + 5;
+  localparam BRANCHES = NUM_SLICES + 6;
+
+  wire [BRANCHES-1:0] branch_rst_n;
+  wire ports_open;
+
+  eb_reset_tree #(
+      .BRANCHES(BRANCHES)
+  ) u_reset_tree (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .branch_rst_n(branch_rst_n),
+      .ports_open  (ports_open)
+  );
+
+  // Closed ports ignore their strobes, valids and readies, and show their own
+  // ready and valid low.
+  wire bcr_open = bcr_strobe && ports_open;
+  wire ecr_open = ecr_strobe && ports_open;
+  wire l1a_open = l1a_strobe && ports_open;
+  wire tp_request_open = tp_request && ports_open;
+  wire awvalid_open = s_axil_awvalid && ports_open;
+  wire wvalid_open = s_axil_wvalid && ports_open;
+  wire bready_open = s_axil_bready && ports_open;
+  wire arvalid_open = s_axil_arvalid && ports_open;
+  wire rready_open = s_axil_rready && ports_open;
+  wire tready_open = m_axis_tready && ports_open;
+  wire regs_awready;
+  wire regs_wready;
+  wire regs_bvalid;
+  wire regs_arready;
+  wire regs_rvalid;
+  wire readout_tvalid;
+
+  assign s_axil_awready = regs_awready && ports_open;
+  assign s_axil_wready  = regs_wready && ports_open;
+  assign s_axil_bvalid  = regs_bvalid && ports_open;
+  assign s_axil_arready = regs_arready && ports_open;
+  assign s_axil_rvalid  = regs_rvalid && ports_open;
+  assign m_axis_tvalid  = readout_tvalid && ports_open;
+
   // timing tag
   wire [TAG_W-1:0] tag_out;
   // the units take only the taps at their own offsets
@@ -72,7 +121,9 @@ module eb_top #(
   wire [TAG_W-1:0] tag_76 = tag_taps[OFF_ID_IN*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_78 = tag_taps[OFF_DECIDE_OUT*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_79 = tag_taps[OFF_RESULT_OUT*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_104 = tag_taps[(OFF_FRAME_HEADER-1)*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_105 = tag_taps[OFF_FRAME_HEADER*TAG_W+:TAG_W];
+  wire [`EB_PHASE_W-1:0] phase_next;
 
   // configuration bus
   wire cfg_write;
@@ -178,11 +229,11 @@ module eb_top #(
 
   eb_timing u_timing (
       .clk                (clk),
-      .rst_n              (rst_n),
-      .bcr_strobe         (bcr_strobe),
-      .ecr_strobe         (ecr_strobe),
-      .l1a_strobe         (l1a_strobe),
-      .tp_request         (tp_request),
+      .rst_n              (branch_rst_n[BRANCH_TIMING]),
+      .bcr_strobe         (bcr_open),
+      .ecr_strobe         (ecr_open),
+      .l1a_strobe         (l1a_open),
+      .tp_request         (tp_request_open),
       .tp_command         (tp_command),
       .commit_request     (commit_request),
       .orbit_length       (orbit_length),
@@ -203,6 +254,7 @@ module eb_top #(
       .bp_rsp_valid       (bp_rsp_valid),
       .bp_rsp_rdata       (bp_rsp_rdata),
       .tag_out            (tag_out),
+      .phase_next         (phase_next),
       .tp_fire            (tp_fire),
       .acc_valid          (acc_valid),
       .acc_event          (acc_event),
@@ -230,7 +282,7 @@ module eb_top #(
       .DEPTH(CHAIN_DEPTH)
   ) u_tag_chain (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (branch_rst_n[BRANCH_TAGS]),
       .tag_in  (tag_out),
       .tag_taps(tag_taps)
   );
@@ -242,7 +294,7 @@ module eb_top #(
           .SLICE(s)
       ) u_slice (
           .clk              (clk),
-          .rst_n            (rst_n),
+          .rst_n            (branch_rst_n[s]),
           .s_lane_data      (s_lane_data[s*`EB_LANE_W+:`EB_LANE_W]),
           .tag_0            (tag_0),
           .tag_20           (tag_20),
@@ -295,8 +347,9 @@ module eb_top #(
     end
   end
 
+  // on the branch of the register block, whose read path it belongs to
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!branch_rst_n[BRANCH_REGS]) begin
       cfg_rdata_reg <= 32'd0;
     end else begin
       cfg_rdata_reg <= slice_rdata_any;
@@ -307,7 +360,7 @@ module eb_top #(
       .NUM_SLICES(NUM_SLICES)
   ) u_sum (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (branch_rst_n[BRANCH_SUMS]),
       .tag_79        (tag_79),
       .tower_et      (tower_et),
       .jet_element   (jet_element),
@@ -318,9 +371,10 @@ module eb_top #(
       .NUM_SLICES(NUM_SLICES)
   ) u_frame (
       .clk           (clk),
-      .rst_n         (rst_n),
-      .tag_0         (tag_0),
+      .rst_n         (branch_rst_n[BRANCH_FRAME]),
+      .phase_next    (phase_next),
       .tag_79        (tag_79),
+      .tag_104       (tag_104),
       .tag_105       (tag_105),
       .tower_et      (tower_et),
       .result_word   (result_word),
@@ -335,7 +389,7 @@ module eb_top #(
       .NUM_SLICES(NUM_SLICES)
   ) u_readout (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (branch_rst_n[BRANCH_READOUT]),
       .tag_0         (tag_0),
       .tag_24        (tag_24),
       .tag_79        (tag_79),
@@ -354,8 +408,8 @@ module eb_top #(
       .busy_level    (busy_level),
       .busy_queue    (busy_queue),
       .m_axis_tdata  (m_axis_tdata),
-      .m_axis_tvalid (m_axis_tvalid),
-      .m_axis_tready (m_axis_tready),
+      .m_axis_tvalid (readout_tvalid),
+      .m_axis_tready (tready_open),
       .m_axis_tlast  (m_axis_tlast),
       .busy          (busy),
       .overflow      (overflow),
@@ -368,24 +422,24 @@ module eb_top #(
       .NUM_SLICES(NUM_SLICES)
   ) u_regs (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (branch_rst_n[BRANCH_REGS]),
       .s_axil_awaddr    (s_axil_awaddr),
-      .s_axil_awvalid   (s_axil_awvalid),
-      .s_axil_awready   (s_axil_awready),
+      .s_axil_awvalid   (awvalid_open),
+      .s_axil_awready   (regs_awready),
       .s_axil_wdata     (s_axil_wdata),
       .s_axil_wstrb     (s_axil_wstrb),
-      .s_axil_wvalid    (s_axil_wvalid),
-      .s_axil_wready    (s_axil_wready),
+      .s_axil_wvalid    (wvalid_open),
+      .s_axil_wready    (regs_wready),
       .s_axil_bresp     (s_axil_bresp),
-      .s_axil_bvalid    (s_axil_bvalid),
-      .s_axil_bready    (s_axil_bready),
+      .s_axil_bvalid    (regs_bvalid),
+      .s_axil_bready    (bready_open),
       .s_axil_araddr    (s_axil_araddr),
-      .s_axil_arvalid   (s_axil_arvalid),
-      .s_axil_arready   (s_axil_arready),
+      .s_axil_arvalid   (arvalid_open),
+      .s_axil_arready   (regs_arready),
       .s_axil_rdata     (s_axil_rdata),
       .s_axil_rresp     (s_axil_rresp),
-      .s_axil_rvalid    (s_axil_rvalid),
-      .s_axil_rready    (s_axil_rready),
+      .s_axil_rvalid    (regs_rvalid),
+      .s_axil_rready    (rready_open),
       .cfg_write        (cfg_write),
       .cfg_read         (cfg_read),
       .cfg_addr         (cfg_addr),
