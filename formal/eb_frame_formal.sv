@@ -52,8 +52,9 @@ module eb_frame_formal #(
   end
 
   // The frame reads three taps of the tag chain: tag_79 steers the gather,
-  // tag_105 names the frame and tag_0 only paces it. We generate the tag at
-  // offset 79 and delay it by 26 cycles to get tag_105, which is what the
+  // tag_104 gives the next header and tag_105 names the frame, and it is paced
+  // by the phase that tag_0 will show in the next cycle. We generate the tag
+  // at offset 79 and delay it to get tag_104 and tag_105, which is what the
   // chain does between those taps. The phase of tag_0 runs from reset, and
   // once tag_79 is valid it leads the phase of tag_79 by 79 cycles (4 phases).
   // The one case this leaves out is a BCR that has reached tag_0 but not yet
@@ -74,19 +75,34 @@ module eb_frame_formal #(
 
   assign new_crossing = (bcr && !sync_reg) || phase_reg == LAST_PHASE;
 
-  always_ff @(posedge clk) begin
+  // next values of the phase counters, which also give the phase of tag_0 in
+  // the next cycle
+  logic [`EB_PHASE_W-1:0] free_phase_step;
+  logic gather_valid_step;
+  logic [`EB_PHASE_W-1:0] phase_step;
+  logic [`EB_PHASE_W-1:0] phase_next;
+
+  always_comb begin
     if (!rst_n) begin
-      free_phase_reg   <= '0;
-      gather_valid_reg <= 1'b0;
+      free_phase_step   = '0;
+      gather_valid_step = 1'b0;
     end else begin
-      free_phase_reg <= (free_phase_reg == LAST_PHASE) ? '0 : free_phase_reg + 1'b1;
-      if (start && free_phase_reg == LEAD_PHASES) gather_valid_reg <= 1'b1;
+      free_phase_step   = (free_phase_reg == LAST_PHASE) ? '0 : free_phase_reg + 1'b1;
+      gather_valid_step = gather_valid_reg || (start && free_phase_reg == LEAD_PHASES);
     end
+    if (!rst_n || !gather_valid_reg) phase_step = '0;
+    else phase_step = new_crossing ? '0 : phase_reg + 1'b1;
+    phase_next = gather_valid_step ? LEAD_OF[phase_step] : free_phase_step;
+  end
+
+  always_ff @(posedge clk) begin
+    free_phase_reg   <= free_phase_step;
+    gather_valid_reg <= gather_valid_step;
+    phase_reg        <= phase_step;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || !gather_valid_reg) begin
-      phase_reg      <= '0;
       crossing_reg   <= '0;
       index_reg      <= '0;
       sync_reg       <= 1'b0;
@@ -95,14 +111,11 @@ module eb_frame_formal #(
       test_pulse_reg <= 1'b0;
     end else begin
       if (new_crossing) begin
-        phase_reg      <= '0;
         crossing_reg   <= (bcr || orbit_wrap) ? '0 : crossing_reg + 1'b1;
         index_reg      <= index_reg + 1'b1;
         empty_reg      <= empty;
         commit_reg     <= commit;
         test_pulse_reg <= test_pulse;
-      end else begin
-        phase_reg <= phase_reg + 1'b1;
       end
       if (bcr) sync_reg <= 1'b1;
     end
@@ -128,6 +141,7 @@ module eb_frame_formal #(
   // tag_79 to tag_105, tap k being tag_79 delayed by k cycles
   logic [DELAY*`EB_TAG_W-1:0] stage_reg;
   logic [(DELAY+1)*`EB_TAG_W-1:0] tag_taps;
+  logic [`EB_TAG_W-1:0] tag_104;
   logic [`EB_TAG_W-1:0] tag_105;
 
   always_ff @(posedge clk) begin
@@ -136,6 +150,7 @@ module eb_frame_formal #(
   end
 
   assign tag_taps = {stage_reg, tag_79};
+  assign tag_104  = tag_taps[(DELAY-1)*`EB_TAG_W+:`EB_TAG_W];
   assign tag_105  = tag_taps[DELAY*`EB_TAG_W+:`EB_TAG_W];
 
   wire [TOWER_LANES*WORD_W-1:0] m_tower_data;
@@ -147,8 +162,9 @@ module eb_frame_formal #(
   ) u_frame (
       .clk           (clk),
       .rst_n         (rst_n),
-      .tag_0         (tag_0),
+      .phase_next    (phase_next),
       .tag_79        (tag_79),
+      .tag_104       (tag_104),
       .tag_105       (tag_105),
       .tower_et      (tower_et),
       .result_word   (result_word),
@@ -274,8 +290,14 @@ module eb_frame_formal #(
   logic [`EB_PHASE_W-1:0] word;
   logic [WORD_W-1:0] lane_word;
 
+  // The lanes load a cycle ahead, so the phase-0 cycle right after a reset
+  // sends no header.
+  logic running_reg = 1'b0;
+
+  always_ff @(posedge clk) running_reg <= rst_n;
+
   assign word = tag_0[`EB_TAG_PHASE];
-  assign header = word == '0;
+  assign header = word == '0 && running_reg;
   assign frame_valid = tag_105[`EB_TAG_VALID] && tag_105[`EB_TAG_SYNC];
   assign frame_bank = tag_105[`EB_TAG_INDEX] & 1'b1;
 
@@ -436,6 +458,7 @@ module eb_frame_formal #(
   logic [2:0] design_lane_flags[2];
   logic [ET_W-1:0] design_et[2];
   logic [PAYLOAD_BITS-1:0] design_payload;
+  logic design_framing;
 
   assign design_flags[0] = u_frame.tower_flag_reg[0];
   assign design_flags[1] = u_frame.tower_flag_reg[1];
@@ -446,12 +469,24 @@ module eb_frame_formal #(
     end
     design_et[0] = u_frame.tower_bank0_reg[watch_channel*ET_W+:ET_W];
     design_et[1] = u_frame.tower_bank1_reg[watch_channel*ET_W+:ET_W];
+    // the word leaving now, then the rest of the payload
     case (watch_lane)
-      2'd0: design_payload = u_frame.gen_tower_lane[0].u_lane.payload_reg;
-      2'd1: design_payload = u_frame.gen_tower_lane[1].u_lane.payload_reg;
-      default: design_payload = u_frame.gen_tower_lane[2].u_lane.payload_reg;
+      2'd0:
+      design_payload = {
+        u_frame.gen_tower_lane[0].u_lane.word_reg, u_frame.gen_tower_lane[0].u_lane.payload_reg
+      };
+      2'd1:
+      design_payload = {
+        u_frame.gen_tower_lane[1].u_lane.word_reg, u_frame.gen_tower_lane[1].u_lane.payload_reg
+      };
+      default:
+      design_payload = {
+        u_frame.gen_tower_lane[2].u_lane.word_reg, u_frame.gen_tower_lane[2].u_lane.payload_reg
+      };
     endcase
   end
+
+  assign design_framing = u_frame.framing_reg;
 
   // the latched expectation, placed in the payload and shifted by the words sent
   logic [PAYLOAD_BITS-1:0] latched_mask;
@@ -496,8 +531,9 @@ module eb_frame_formal #(
       h_generator :
       assert (gather_valid_reg || (phase_reg == '0 && crossing_reg == '0 && index_reg == '0 &&
           !sync_reg && !empty_reg && !commit_reg && !test_pulse_reg));
+      h_framing : assert (!(m_lane_sof || checking_reg) || design_framing);
       h_lane_payload :
-      assert (!checking_reg || word == '0 ||
+      assert (!checking_reg || word == '0 || word == LAST_PHASE ||
           (checking_valid_reg ? ((design_payload ^ shifted_bits) & shifted_mask) == '0 :
           design_payload == '0));
     end

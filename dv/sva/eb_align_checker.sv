@@ -6,12 +6,20 @@
 
 module eb_align_lock_checker (
     input logic                   clk,
-    input logic                   rst_n,
+    input logic                   unit_rst_n,
     input logic                   sync,
     input logic [            1:0] state,
     input logic [`EB_PHASE_W-1:0] skew,
     input logic [`EB_PHASE_W-1:0] channel
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam logic [1:0] UNLOCKED = 2'd0;
   localparam logic [1:0] CHECK = 2'd1;
@@ -50,7 +58,7 @@ endmodule
 
 module eb_align_checker (
     input logic            clk,
-    input logic            rst_n,
+    input logic            unit_rst_n,
     input logic            write_en,
     input logic [     1:0] lock_state,
     input logic [     4:0] write_slot,
@@ -58,6 +66,14 @@ module eb_align_checker (
     input logic            slot_due,
     input logic [4*32-1:0] written
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   // words are written only by a LOCKED lane
   a_write_locked :
@@ -80,17 +96,17 @@ module eb_align_checker (
 endmodule
 
 bind eb_align_lock eb_align_lock_checker u_lock_checker (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .sync   (sync_reg),
-    .state  (state_reg),
-    .skew   (skew_reg),
-    .channel(channel_reg)
+    .clk       (clk),
+    .unit_rst_n(rst_n),
+    .sync      (sync_reg),
+    .state     (state_reg),
+    .skew      (skew_reg),
+    .channel   (channel_reg)
 );
 
 bind eb_align eb_align_checker u_align_checker (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .unit_rst_n(rst_n),
     .write_en  (write_en_reg),
     .lock_state(lock_state),
     .write_slot(write_slot_reg),

@@ -6,12 +6,20 @@
 
 module eb_align_lock_cover (
     input logic                   clk,
-    input logic                   rst_n,
+    input logic                   unit_rst_n,
     input logic [            1:0] state,
     input logic [            1:0] state_next,
     input logic                   marker_error,
     input logic [`EB_PHASE_W-1:0] skew
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam logic [1:0] CHECK = 2'd1;
   localparam logic [1:0] LOCKED = 2'd2;
@@ -45,7 +53,7 @@ endmodule
 
 module eb_align_cover (
     input logic                   clk,
-    input logic                   rst_n,
+    input logic                   unit_rst_n,
     input logic                   write_en,
     input logic                   write_parity,
     input logic                   write_mask,
@@ -54,6 +62,14 @@ module eb_align_cover (
     input logic [            3:0] read_delay,
     input logic                   read_valid
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   // parity errors counted on a locked lane, by channel
   covergroup lane_parity_cg;
@@ -105,7 +121,7 @@ endmodule
 
 bind eb_align_lock eb_align_lock_cover u_lock_cover (
     .clk         (clk),
-    .rst_n       (rst_n),
+    .unit_rst_n  (rst_n),
     .state       (state_reg),
     .state_next  (state_next),
     .marker_error(error_now),
@@ -114,7 +130,7 @@ bind eb_align_lock eb_align_lock_cover u_lock_cover (
 
 bind eb_align eb_align_cover u_align_cover (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .unit_rst_n   (rst_n),
     .write_en     (write_en_reg),
     .write_parity (write_parity_reg),
     .write_mask   (write_mask_bit),

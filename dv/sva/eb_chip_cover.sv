@@ -8,10 +8,18 @@ module eb_sum_cover #(
     parameter int NUM_SLICES = 16
 ) (
     input logic                                 clk,
-    input logic                                 rst_n,
+    input logic                                 unit_rst_n,
     input logic [NUM_SLICES*15/4*`EB_JET_W-1:0] jet_element,
     input logic [              `EB_TOTAL_W-1:0] crossing_total
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam int JETS = NUM_SLICES * 15 / 4;
 
@@ -33,7 +41,7 @@ endmodule
 
 module eb_regs_cover (
     input logic       clk,
-    input logic       rst_n,
+    input logic       unit_rst_n,
     input logic       write_waiting,
     input logic [1:0] write_region,
     input logic       write_held,
@@ -42,6 +50,14 @@ module eb_regs_cover (
     input logic [3:0] write_strobe,
     input logic       commit_holdoff
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam logic [1:0] REGION_PATTERN = 2'd3;
 
@@ -80,11 +96,19 @@ module eb_accept_queue_cover #(
     parameter int QUEUE_DEPTH = 16
 ) (
     input logic                             clk,
-    input logic                             rst_n,
+    input logic                             unit_rst_n,
     input logic                             acc_valid,
     input logic [      `EB_ECR_COUNT_W-1:0] acc_ecr,
     input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   logic                       accepted_reg;
   logic [`EB_ECR_COUNT_W-1:0] ecr_reg;
@@ -195,14 +219,14 @@ bind eb_sum eb_sum_cover #(
     .NUM_SLICES(NUM_SLICES)
 ) u_sum_cover (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .unit_rst_n    (rst_n),
     .jet_element   (jet_element),
     .crossing_total(crossing_total)
 );
 
 bind eb_regs eb_regs_cover u_regs_cover (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .unit_rst_n    (rst_n),
     .write_waiting (wr_decoded_reg),
     .write_region  (wr_region_reg),
     .write_held    (wr_held_reg),
@@ -216,7 +240,7 @@ bind eb_accept_queue eb_accept_queue_cover #(
     .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_queue_cover (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .unit_rst_n (rst_n),
     .acc_valid  (acc_valid),
     .acc_ecr    (acc_ecr),
     .queue_count(queue_count)

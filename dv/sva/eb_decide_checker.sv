@@ -3,7 +3,7 @@
 
 module eb_decide_checker (
     input logic                  clk,
-    input logic                  rst_n,
+    input logic                  unit_rst_n,
     // only the phase, commit and valid fields of the tag are used
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [ `EB_TAG_W-1:0] tag_76,
@@ -12,6 +12,14 @@ module eb_decide_checker (
     input logic                  dec_id,
     input logic                  dec_mid
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam int CHANNELS = `EB_CHANNELS_PER_SLICE;
   localparam int GAP_MAX = 31;
@@ -115,10 +123,10 @@ module eb_decide_checker (
 endmodule
 
 bind eb_decide eb_decide_checker u_decide_checker (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .tag_76 (tag_76),
-    .veto   (veto),
-    .dec_id (dec_id),
-    .dec_mid(dec_mid)
+    .clk       (clk),
+    .unit_rst_n(rst_n),
+    .tag_76    (tag_76),
+    .veto      (veto),
+    .dec_id    (dec_id),
+    .dec_mid   (dec_mid)
 );

@@ -3,7 +3,7 @@
 
 module eb_fir_checker (
     input logic                 clk,
-    input logic                 rst_n,
+    input logic                 unit_rst_n,
     // the checker looks at the phase and valid fields only
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [`EB_TAG_W-1:0] tag_24,
@@ -13,6 +13,14 @@ module eb_fir_checker (
     input logic [  `EB_Y_W-1:0] fir_y,
     input logic                 fir_m5
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   // the tag chain only ever shows phases 0 to 14 in a valid tag
   a_phase_in_range :
@@ -50,11 +58,11 @@ module eb_fir_checker (
 endmodule
 
 bind eb_fir eb_fir_checker u_fir_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .tag_24   (tag_24),
-    .cfg_read (cfg_read),
-    .cfg_rdata(cfg_rdata),
-    .fir_y    (fir_y),
-    .fir_m5   (fir_m5)
+    .clk       (clk),
+    .unit_rst_n(rst_n),
+    .tag_24    (tag_24),
+    .cfg_read  (cfg_read),
+    .cfg_rdata (cfg_rdata),
+    .fir_y     (fir_y),
+    .fir_m5    (fir_m5)
 );

@@ -5,8 +5,7 @@ module eb_frame_checker #(
     parameter int NUM_SLICES = 16
 ) (
     input logic                                                     clk,
-    input logic                                                     rst_n,
-    input logic [                                    `EB_TAG_W-1:0] tag_0,
+    input logic                                                     unit_rst_n,
     input logic [                                    `EB_TAG_W-1:0] tag_79,
     input logic [                                    `EB_TAG_W-1:0] tag_105,
     input logic [                          NUM_SLICES*`EB_ET_W-1:0] tower_et,
@@ -21,6 +20,14 @@ module eb_frame_checker #(
     input logic                                                     frame_valid,
     input logic [   NUM_SLICES*`EB_CHANNELS_PER_SLICE*`EB_ET_W-1:0] frame_towers
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam int ET_W = `EB_ET_W;
   localparam int JET_W = `EB_JET_W;
@@ -137,12 +144,23 @@ module eb_frame_checker #(
       m_lane_sof |-> (header_0[`EB_HEADER_CROSSING] == tag_105[`EB_TAG_CROSSING] &&
                       header_0[`EB_HEADER_NOT_VALID] == !frame_valid));
 
-  // lanes are zero in reset
-  a_zero_in_reset :
-  assert property (@(posedge clk) !rst_n |-> (m_tower_data == '0 && m_jet_data == '0 && !m_lane_sof));
+  // lanes are zero from the cycle after a reset until the first header
+  logic after_reset = 1'b0;
+  logic quiet = 1'b0;
+
+  always_ff @(posedge clk) begin
+    after_reset <= !unit_rst_n;
+    if (!unit_rst_n) quiet <= 1'b1;
+    else if (m_lane_sof) quiet <= 1'b0;
+  end
+
+  a_zero_after_reset :
+  assert property (@(posedge clk)
+      (after_reset || (quiet && !m_lane_sof)) |-> (m_tower_data == '0 && m_jet_data == '0 && !m_lane_sof));
 
   // Once synchronized the phase never moves, so headers are 15 cycles apart,
-  // and a frame that is not valid carries a zero payload.
+  // and a frame that is not valid carries a zero payload. The tag of the
+  // frame is synchronized only well after the BCR that fixed the phase.
   int   word_count;
   logic frame_invalid;
 
@@ -153,14 +171,14 @@ module eb_frame_checker #(
     end else if (m_lane_sof) begin
       word_count <= 1;
       frame_invalid <= !frame_valid;
-    end else begin
+    end else if (word_count != 0) begin
       word_count <= word_count + 1;
     end
   end
 
   a_header_period :
-  assert property (@(posedge clk) disable iff (!rst_n) (tag_0[`EB_TAG_SYNC] && $past(
-      tag_0[`EB_TAG_SYNC]
+  assert property (@(posedge clk) disable iff (!rst_n) (tag_105[`EB_TAG_SYNC] && $past(
+      tag_105[`EB_TAG_SYNC]
   ) && word_count != 0) |-> (m_lane_sof == (word_count == PHASES)));
 
   a_invalid_payload_zero :
@@ -175,8 +193,7 @@ bind eb_frame eb_frame_checker #(
     .NUM_SLICES(NUM_SLICES)
 ) u_frame_checker (
     .clk           (clk),
-    .rst_n         (rst_n),
-    .tag_0         (tag_0),
+    .unit_rst_n    (rst_n),
     .tag_79        (tag_79),
     .tag_105       (tag_105),
     .tower_et      (tower_et),

@@ -7,7 +7,7 @@
 // IV-01: two identifications of one channel are at least VETO+1 crossings apart
 module eb_iv_decide_checker (
     input logic                  clk,
-    input logic                  rst_n,
+    input logic                  unit_rst_n,
     // only the phase, commit and valid fields of the tag are used
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [ `EB_TAG_W-1:0] tag_76,
@@ -16,6 +16,14 @@ module eb_iv_decide_checker (
     input logic                  dec_id,
     input logic                  dec_mid
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam int CHANNELS = `EB_CHANNELS_PER_SLICE;
   localparam logic [4:0] NEVER = 5'd16;
@@ -124,7 +132,7 @@ module eb_iv_queue_checker #(
     parameter int RUN_DEPTH   = 4
 ) (
     input logic                       clk,
-    input logic                       rst_n,
+    input logic                       unit_rst_n,
     input logic                       acc_valid_reg,
     input logic [    `EB_EVENT_W-1:0] acc_event_reg,
     input logic [`EB_ECR_COUNT_W-1:0] acc_ecr_reg,
@@ -145,6 +153,14 @@ module eb_iv_queue_checker #(
     input logic [                7:0] run_fill,
     input logic [                7:0] order_count
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   typedef struct packed {
     logic [`EB_ECR_COUNT_W-1:0] ecr;
@@ -265,10 +281,10 @@ module eb_iv_frame_checker #(
     parameter int NUM_SLICES = 16
 ) (
     input logic                                 clk,
-    input logic                                 rst_n,
+    input logic                                 unit_rst_n,
+    input logic [              `EB_PHASE_W-1:0] phase_next,
     // tags are read in part
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [                `EB_TAG_W-1:0] tag_0,
     input logic [                `EB_TAG_W-1:0] tag_79,
     input logic [                `EB_TAG_W-1:0] tag_105,
     input logic [    NUM_SLICES*`EB_LANE_W-1:0] result_word,
@@ -277,6 +293,14 @@ module eb_iv_frame_checker #(
     input logic [3*NUM_SLICES/4*`EB_LANE_W-1:0] m_tower_data,
     input logic                                 m_lane_sof
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam int PHASES = `EB_PHASES;
   localparam int CHANNELS = NUM_SLICES * PHASES;
@@ -357,8 +381,18 @@ module eb_iv_frame_checker #(
   logic [`EB_PHASE_W-1:0] word;
   logic [`EB_INDEX_W-1:0] frame_index;
 
-  assign word = tag_0[`EB_TAG_PHASE];
-  assign header = word == '0;
+  // The phase of the cycle is the one announced a cycle earlier. The first
+  // cycle after reset is phase 0 but sends no header.
+  logic after_reset = 1'b0;
+  logic [`EB_PHASE_W-1:0] phase_announced;
+
+  always_ff @(posedge clk) begin
+    after_reset <= !unit_rst_n;
+    phase_announced <= phase_next;
+  end
+
+  assign word = after_reset ? '0 : phase_announced;
+  assign header = word == '0 && !after_reset;
   assign frame_valid = tag_105[`EB_TAG_VALID] && tag_105[`EB_TAG_SYNC];
   assign frame_index = tag_105[`EB_TAG_INDEX];
   assign frame_bank = frame_index[0];
@@ -461,12 +495,12 @@ module eb_iv_frame_checker #(
 endmodule
 
 bind eb_decide eb_iv_decide_checker u_iv_decide_checker (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .tag_76 (tag_76),
-    .veto   (veto),
-    .dec_id (dec_id),
-    .dec_mid(dec_mid)
+    .clk       (clk),
+    .unit_rst_n(rst_n),
+    .tag_76    (tag_76),
+    .veto      (veto),
+    .dec_id    (dec_id),
+    .dec_mid   (dec_mid)
 );
 
 bind eb_accept_queue eb_iv_queue_checker #(
@@ -474,7 +508,7 @@ bind eb_accept_queue eb_iv_queue_checker #(
     .RUN_DEPTH  (RUN_DEPTH)
 ) u_iv_queue_checker (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .unit_rst_n   (rst_n),
     .acc_valid_reg(acc_valid_reg),
     .acc_event_reg(acc_event_reg),
     .acc_ecr_reg  (acc_ecr_reg),
@@ -500,8 +534,8 @@ bind eb_frame eb_iv_frame_checker #(
     .NUM_SLICES(NUM_SLICES)
 ) u_iv_frame_checker (
     .clk         (clk),
-    .rst_n       (rst_n),
-    .tag_0       (tag_0),
+    .unit_rst_n  (rst_n),
+    .phase_next  (phase_next),
     .tag_79      (tag_79),
     .tag_105     (tag_105),
     .result_word (result_word),

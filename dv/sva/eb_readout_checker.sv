@@ -6,7 +6,7 @@ module eb_readout_checker #(
     parameter int DERAND_DEPTH = 512
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     input logic [63:0] m_axis_tdata,
     input logic        m_axis_tvalid,
@@ -36,6 +36,14 @@ module eb_readout_checker #(
     input logic        rd_grant
 );
 
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
+
   // stream handshake
   a_tvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n) (m_axis_tvalid && !m_axis_tready) |=> m_axis_tvalid)
@@ -50,9 +58,14 @@ module eb_readout_checker #(
   )))
   else $error("eb_readout: TDATA or TLAST changed while waiting for TREADY");
 
+  // the unit shows its reset state from the cycle after a reset cycle
+  logic after_reset = 1'b0;
+
+  always_ff @(posedge clk) after_reset <= !unit_rst_n;
+
   a_reset_outputs :
-  assert property (@(posedge clk) !rst_n |-> (!m_axis_tvalid && busy))
-  else $error("eb_readout: TVALID high or busy low in reset");
+  assert property (@(posedge clk) after_reset |-> (!m_axis_tvalid && busy))
+  else $error("eb_readout: TVALID high or busy low after reset");
 
   // queue, run FIFO and order FIFO bounds
   a_queue_no_overflow :
@@ -166,7 +179,7 @@ bind eb_readout eb_readout_checker #(
     .DERAND_DEPTH(DERAND_DEPTH)
 ) u_readout_checker (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .unit_rst_n   (rst_n),
     .m_axis_tdata (m_axis_tdata),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),

@@ -5,7 +5,7 @@ module eb_readout_order_checker #(
     parameter int DESC_DEPTH  = 16
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     input logic [63:0] m_axis_tdata,
     input logic        m_axis_tvalid,
@@ -38,6 +38,14 @@ module eb_readout_order_checker #(
     input logic        desc_zs,
     input logic [15:0] desc_count
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam int RUN_COUNT_MAX = 65535;
   localparam int IN_FLIGHT_MAX = 2 + (1 + DESC_DEPTH + RUN_DEPTH) * RUN_COUNT_MAX + 1 + QUEUE_DEPTH;
@@ -216,7 +224,7 @@ bind eb_readout eb_readout_order_checker #(
     .DESC_DEPTH (DESC_DEPTH)
 ) u_readout_order_checker (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .unit_rst_n      (rst_n),
     .m_axis_tdata    (m_axis_tdata),
     .m_axis_tvalid   (m_axis_tvalid),
     .m_axis_tready   (m_axis_tready),

@@ -3,7 +3,7 @@ module eb_regs_checker #(
     parameter int NUM_SLICES = 16
 ) (
     input logic        clk,
-    input logic        rst_n,
+    input logic        unit_rst_n,
     input logic [15:0] s_axil_awaddr,
     input logic        s_axil_awvalid,
     input logic        s_axil_awready,
@@ -34,6 +34,14 @@ module eb_regs_checker #(
     input logic        commit_holdoff,
     input logic        irq
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   // Shadow registers and COMMIT, whose writes wait for the end of the hold-off
   function automatic logic held_address(logic [15:2] addr);
@@ -77,12 +85,16 @@ module eb_regs_checker #(
     end
   end
 
-  // reset
-  a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |->
-      !s_axil_awready && !s_axil_wready && !s_axil_arready &&
-      !s_axil_bvalid && !s_axil_rvalid && !irq)
-  else $error("eb_regs: ready, valid or irq high during reset");
+  // The unit shows its reset state from the cycle after a reset cycle. The
+  // read side is idle then, so arready is high, and the top closes the port.
+  logic after_reset = 1'b0;
+
+  always_ff @(posedge clk) after_reset <= !unit_rst_n;
+
+  a_quiet_after_reset :
+  assert property (@(posedge clk) after_reset |->
+      !s_axil_awready && !s_axil_wready && !s_axil_bvalid && !s_axil_rvalid && !irq)
+  else $error("eb_regs: ready, valid or irq high after reset");
 
   // master side, checked so that a broken stimulus shows up here
   a_awvalid_held :
@@ -197,7 +209,7 @@ bind eb_regs eb_regs_checker #(
     .NUM_SLICES(NUM_SLICES)
 ) u_regs_checker (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .unit_rst_n    (rst_n),
     .s_axil_awaddr (s_axil_awaddr),
     .s_axil_awvalid(s_axil_awvalid),
     .s_axil_awready(s_axil_awready),

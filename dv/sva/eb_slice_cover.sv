@@ -6,11 +6,19 @@
 
 module eb_ped_cover (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
     input logic track,
     input logic step_up,
     input logic step_down
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   c_step_up :
   cover property (@(posedge clk) disable iff (!rst_n) track && step_up);
@@ -25,11 +33,19 @@ endmodule
 
 module eb_fir_cover (
     input logic                     clk,
-    input logic                     rst_n,
+    input logic                     unit_rst_n,
     input logic [`EB_FIR_SUM_W-1:0] total,
     input logic [   `EB_DROP_W-1:0] drop,
     input logic                     overflow
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   wire negative = total[`EB_FIR_SUM_W-1];
 
@@ -54,12 +70,20 @@ endmodule
 
 module eb_peak_cover (
     input logic               clk,
-    input logic               rst_n,
+    input logic               unit_rst_n,
     input logic               valid,
     input logic               peak_found,
     input logic [`EB_Y_W-1:0] last_y,
     input logic [`EB_Y_W-1:0] next_y
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   // a flat top of two equal outputs peaks on the first
   c_flat_top :
@@ -69,13 +93,21 @@ endmodule
 
 module eb_sat_cover (
     input logic                   clk,
-    input logic                   rst_n,
+    input logic                   unit_rst_n,
     input logic                   orbit_start_0,
     input logic                   mask_1,
     input logic                   valid_2,
     input logic [`EB_PHASE_W-1:0] channel_2,
     input logic                   start
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   // orbit start and mask of the crossing in the start stage, two cycles after tag_24
   logic orbit_start_1_reg;
@@ -118,7 +150,7 @@ endmodule
 
 module eb_decide_cover (
     input logic       clk,
-    input logic       rst_n,
+    input logic       unit_rst_n,
     input logic       valid,
     input logic [4:0] table_index,
     input logic       table_hit,
@@ -126,6 +158,14 @@ module eb_decide_cover (
     input logic       candidate,
     input logic       count_zero
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   // Index {range, peak[n], sat[n], sat[n+1]}. Outside the SAT range the sat
   // bits are always clear, and sat[n] and sat[n+1] are never set together.
@@ -162,13 +202,21 @@ endmodule
 
 module eb_cal_cover (
     input logic                clk,
-    input logic                rst_n,
+    input logic                unit_rst_n,
     input logic                valid_0,
     input logic                negative,
     input logic                overflow,
     input logic [`EB_ET_W-1:0] clipped,
     input logic [`EB_ET_W-1:0] cut
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   // valid bit of the crossing in the clip stage, five cycles after tag_60
   logic [4:0] valid_reg;
@@ -190,24 +238,24 @@ module eb_cal_cover (
 endmodule
 
 bind eb_ped eb_ped_cover u_ped_cover (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .track    (s3_track_reg),
-    .step_up  (step_up),
-    .step_down(step_down)
+    .clk       (clk),
+    .unit_rst_n(rst_n),
+    .track     (s3_track_reg),
+    .step_up   (step_up),
+    .step_down (step_down)
 );
 
 bind eb_fir eb_fir_cover u_fir_cover (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .total   (total_reg),
-    .drop    (drop_pipe_reg[SIDE_DELAY-1]),
-    .overflow(overflow)
+    .clk       (clk),
+    .unit_rst_n(rst_n),
+    .total     (total_reg),
+    .drop      (drop_pipe_reg[SIDE_DELAY-1]),
+    .overflow  (overflow)
 );
 
 bind eb_peak eb_peak_cover u_peak_cover (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .unit_rst_n(rst_n),
     .valid     (tag_valid),
     .peak_found(peak_found),
     .last_y    (last_y),
@@ -216,7 +264,7 @@ bind eb_peak eb_peak_cover u_peak_cover (
 
 bind eb_sat eb_sat_cover u_sat_cover (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .unit_rst_n   (rst_n),
     .orbit_start_0(tag_24[`EB_TAG_ORBIT_START]),
     .mask_1       (mask_1_reg),
     .valid_2      (valid_2_reg),
@@ -226,7 +274,7 @@ bind eb_sat eb_sat_cover u_sat_cover (
 
 bind eb_decide eb_decide_cover u_decide_cover (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .unit_rst_n (rst_n),
     .valid      (valid_1_reg),
     .table_index(table_index),
     .table_hit  (table_active_reg[table_index]),
@@ -236,11 +284,11 @@ bind eb_decide eb_decide_cover u_decide_cover (
 );
 
 bind eb_cal eb_cal_cover u_cal_cover (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .valid_0 (tag_60[`EB_TAG_VALID]),
-    .negative(negative_5_reg),
-    .overflow(overflow),
-    .clipped (clipped),
-    .cut     (cut_5_reg)
+    .clk       (clk),
+    .unit_rst_n(rst_n),
+    .valid_0   (tag_60[`EB_TAG_VALID]),
+    .negative  (negative_5_reg),
+    .overflow  (overflow),
+    .clipped   (clipped),
+    .cut       (cut_5_reg)
 );

@@ -6,11 +6,19 @@
 
 module eb_playback_checker (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
     input logic data_write,
     input logic write_pending,
     input logic write_blocked
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   wire held = write_pending && write_blocked;
 
@@ -28,7 +36,7 @@ endmodule
 
 module eb_spy_checker (
     input logic       clk,
-    input logic       rst_n,
+    input logic       unit_rst_n,
     input logic       write_en,
     input logic       ram_rd_en,
     input logic       frozen,
@@ -37,6 +45,14 @@ module eb_spy_checker (
     input logic       restart,
     input logic [7:0] post_count
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   a_no_write_while_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) write_en |-> !frozen)
@@ -62,7 +78,7 @@ endmodule
 
 bind eb_playback eb_playback_checker u_playback_checker (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .unit_rst_n   (rst_n),
     .data_write   (data_write),
     .write_pending(write_pending_reg),
     .write_blocked(write_blocked)
@@ -70,7 +86,7 @@ bind eb_playback eb_playback_checker u_playback_checker (
 
 bind eb_spy eb_spy_checker u_spy_checker (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .unit_rst_n(rst_n),
     .write_en  (write_en_reg),
     .ram_rd_en (ram_rd_en),
     .frozen    (frozen_reg),

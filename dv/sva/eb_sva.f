@@ -1,5 +1,6 @@
 dv/sva/eb_ram_1r1w_checker.sv
 dv/sva/eb_ram_bind.sv
+dv/sva/eb_reset_tree_checker.sv
 dv/sva/eb_timing_checker.sv
 dv/sva/eb_align_checker.sv
 dv/sva/eb_fir_checker.sv

@@ -6,7 +6,7 @@
 
 module eb_timing_checker (
     input logic                      clk,
-    input logic                      rst_n,
+    input logic                      unit_rst_n,
     input logic                      bcr_strobe,
     input logic                      sync,
     input logic [   `EB_PHASE_W-1:0] phase,
@@ -18,6 +18,14 @@ module eb_timing_checker (
     input logic                      commit_holdoff,
     input logic                      pattern_busy
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   wire first_bcr = bcr_strobe && !sync;
 
@@ -71,11 +79,19 @@ endmodule
 
 module eb_timing_accept_checker (
     input logic       clk,
-    input logic       rst_n,
+    input logic       unit_rst_n,
     input logic [2:0] level,
     input logic       external_accept,
     input logic       internal_accept
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam int DEPTH = 4;
 
@@ -94,13 +110,21 @@ endmodule
 
 module eb_timing_tp_checker (
     input logic        clk,
-    input logic        rst_n,
+    input logic        unit_rst_n,
     input logic        fire,
     input logic        tp_fire,
     input logic        armed,
     input logic [15:0] remaining_now,
     input logic        to_zero
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   // one pulse per sequence step: every pulse uses up one remaining count
   a_fire_armed :
@@ -120,7 +144,7 @@ endmodule
 
 bind eb_timing eb_timing_checker u_timing_checker (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .unit_rst_n    (rst_n),
     .bcr_strobe    (bcr_strobe),
     .sync          (sync_reg),
     .phase         (phase_reg),
@@ -135,7 +159,7 @@ bind eb_timing eb_timing_checker u_timing_checker (
 
 bind eb_timing_accept eb_timing_accept_checker u_accept_checker (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .unit_rst_n     (rst_n),
     .level          (level_reg),
     .external_accept(external_accept),
     .internal_accept(internal_accept)
@@ -143,7 +167,7 @@ bind eb_timing_accept eb_timing_accept_checker u_accept_checker (
 
 bind eb_timing_tp eb_timing_tp_checker u_tp_checker (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .unit_rst_n   (rst_n),
     .fire         (fire),
     .tp_fire      (tp_fire),
     .armed        (armed),

@@ -6,7 +6,7 @@
 
 module eb_timing_cover (
     input logic                   clk,
-    input logic                   rst_n,
+    input logic                   unit_rst_n,
     input logic                   phase_error,
     input logic                   crossing_error,
     input logic [`EB_PHASE_W-1:0] phase,
@@ -14,6 +14,14 @@ module eb_timing_cover (
     input logic                   holdoff,
     input logic                   bp_req_valid
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam logic [`EB_PHASE_W-1:0] BLOCK_PHASE = 4'd8;
 
@@ -33,12 +41,20 @@ endmodule
 
 module eb_timing_accept_cover (
     input logic                   clk,
-    input logic                   rst_n,
+    input logic                   unit_rst_n,
     input logic                   ecr,
     input logic                   external_accept,
     input logic                   internal_accept,
     input logic [`EB_EVENT_W-1:0] event_number
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   // an ECR on its own after accepts of the current count
   c_ecr_between_accepts :
@@ -49,7 +65,7 @@ endmodule
 
 module eb_pattern_cover (
     input logic       clk,
-    input logic       rst_n,
+    input logic       unit_rst_n,
     input logic [1:0] op_state,
     input logic       op_wants_port,
     input logic       op_grant,
@@ -57,6 +73,14 @@ module eb_pattern_cover (
     input logic       copy_writes,
     input logic [6:0] copy_addr
 );
+
+  // nothing is checked before the unit's first reset
+  logic reset_seen = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam logic [1:0] OP_WRITE = 2'd3;
 
@@ -76,7 +100,7 @@ endmodule
 
 bind eb_timing eb_timing_cover u_timing_cover (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .unit_rst_n    (rst_n),
     .phase_error   (phase_error_reg),
     .crossing_error(crossing_error_reg),
     .phase         (phase_reg),
@@ -87,7 +111,7 @@ bind eb_timing eb_timing_cover u_timing_cover (
 
 bind eb_timing_accept eb_timing_accept_cover u_accept_cover (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .unit_rst_n     (rst_n),
     .ecr            (ecr),
     .external_accept(external_accept),
     .internal_accept(internal_accept),
@@ -96,7 +120,7 @@ bind eb_timing_accept eb_timing_accept_cover u_accept_cover (
 
 bind eb_pattern eb_pattern_cover u_pattern_cover (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .unit_rst_n   (rst_n),
     .op_state     (op_state_reg),
     .op_wants_port(op_wants_port),
     .op_grant     (op_grant),

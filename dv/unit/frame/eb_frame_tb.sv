@@ -19,7 +19,9 @@ module eb_frame_tb #(
   localparam int RESULT_OFFSET = 79;
   localparam int WORDS = `EB_FRAME_WORDS;
   localparam int INDEX_MOD = 4096;
-  localparam int ZERO_TAG_FRAMES = HEADER_OFFSET / PHASES;
+  // The header due in the first cycle after reset is not sent, so one frame
+  // fewer than the chain holds leaves with a zero tag.
+  localparam int ZERO_TAG_FRAMES = HEADER_OFFSET / PHASES - 1;
 
   // An odd orbit makes the crossing number keep its parity across the wrap,
   // so banks picked by crossing parity would collide here.
@@ -64,6 +66,14 @@ module eb_frame_tb #(
     end else begin
       phase <= phase + 1;
     end
+  end
+
+  // phase of the next cycle, which paces the output registers
+  logic [`EB_PHASE_W-1:0] phase_next;
+
+  always_comb begin
+    if (!rst_n || (bcr && !sync) || phase == PHASES - 1) phase_next = '0;
+    else phase_next = `EB_PHASE_W'(phase + 1);
   end
 
   // hash for stimulus that can be rebuilt when a frame is checked
@@ -138,6 +148,7 @@ module eb_frame_tb #(
   end
 
   wire [TAG_W-1:0] tag_79 = tag_pipe[RESULT_OFFSET];
+  wire [TAG_W-1:0] tag_104 = tag_pipe[HEADER_OFFSET-1];
   wire [TAG_W-1:0] tag_105 = tag_pipe[HEADER_OFFSET];
 
   // slice outputs at offset 79
@@ -178,8 +189,9 @@ module eb_frame_tb #(
   ) u_frame (
       .clk           (clk),
       .rst_n         (rst_n),
-      .tag_0         (tag_0),
+      .phase_next    (phase_next),
       .tag_79        (tag_79),
+      .tag_104       (tag_104),
       .tag_105       (tag_105),
       .tower_et      (tower_et),
       .result_word   (result_word),
@@ -321,13 +333,33 @@ module eb_frame_tb #(
     if (errors <= 20) $error("cycle %0d: %s", cycle, what);
   endtask
 
+  // The lanes follow the unit in the cycles of the reset itself and are zero
+  // from the cycle after it until the first header, which leaves in the next
+  // phase 0 that the lanes could load ahead.
+  logic reset_before;
+  logic quiet;
+  logic armed;
+
   task automatic check_cycle();
-    if (!rst_n) begin
+    // nothing is known before the first reset has reached the unit
+    if (reset_before) armed = 1'b1;
+    if (!armed) begin
+      reset_before = !rst_n;
+      return;
+    end
+
+    if (reset_before) begin
+      quiet = 1'b1;
       frames_since_reset = 0;
-      if (m_tower_data != '0 || m_jet_data != '0 || m_lane_sof) fail("lanes not zero in reset");
+    end else if (phase == 0) begin
+      quiet = 1'b0;
+    end
+
+    if (quiet) begin
+      if (m_tower_data != '0 || m_jet_data != '0 || m_lane_sof)
+        fail($sformatf("lanes not zero after reset, phase %0d", phase));
     end else begin
       if (phase == 0) begin
-        crossing_start[index] = cycle;
         if (last_phase != PHASES - 1 && frames_since_reset != 0) frames_cut++;
         build_frame(tag_105);
         frames_since_reset++;
@@ -343,7 +375,7 @@ module eb_frame_tb #(
           frames_invalid++;
         end
         // frames of crossings before reset
-        if (frames_since_reset <= ZERO_TAG_FRAMES) begin
+        if (rst_n && frames_since_reset <= ZERO_TAG_FRAMES) begin
           frames_zero_tag++;
           if (lane_word(0) != 16'h0008)
             fail($sformatf("header %h after reset, expected 0008", lane_word(0)));
@@ -367,8 +399,11 @@ module eb_frame_tb #(
         end
       end
       words_checked++;
-      last_phase = phase;
     end
+
+    if (rst_n && phase == 0) crossing_start[index] = cycle;
+    last_phase   = phase;
+    reset_before = !rst_n;
   endtask
 
   // Checks run before the edge updates anything, so they see the cycle that
@@ -383,6 +418,9 @@ module eb_frame_tb #(
     frames_cut = 0;
     words_checked = 0;
     last_phase = 0;
+    reset_before = 1'b0;
+    quiet = 1'b0;
+    armed = 1'b0;
     count_jet_full = 0;
     count_total_full = 0;
     count_tower_flags = '{0, 0, 0};

@@ -618,13 +618,17 @@ module eb_readout_tb;
   endtask
 
   // monitor, on the values of the cycle that ends
+  logic reset_before = 1'b0;
+
   always @(posedge clk) begin
     cycle++;
+    // the outputs follow the unit in the first reset cycle
+    if (reset_before && (m_axis_tvalid || !busy)) begin
+      $error("TVALID %0b busy %0b after a reset cycle", m_axis_tvalid, busy);
+      errors++;
+    end
+    reset_before = !rst_n;
     if (!rst_n) begin
-      if (m_axis_tvalid || !busy) begin
-        $error("TVALID %0b busy %0b in reset", m_axis_tvalid, busy);
-        errors++;
-      end
       model_reset();
     end else begin
       // status pulses of the previous cycle's decisions

@@ -65,6 +65,11 @@ module eb_timing_tb;
   wire  [         23:0] event_number;
   wire  [          7:0] ecr_count;
 
+  wire  [          3:0] phase_next;
+  logic [          3:0] phase_next_before = 4'd0;
+  bit                   running_before = 1'b0;
+  bit                   reset_seen = 1'b0;
+
   eb_timing dut (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -92,6 +97,7 @@ module eb_timing_tb;
       .bp_rsp_valid       (bp_rsp_valid),
       .bp_rsp_rdata       (bp_rsp_rdata),
       .tag_out            (tag),
+      .phase_next         (phase_next),
       .tp_fire            (tp_fire),
       .acc_valid          (acc_valid),
       .acc_event          (acc_event),
@@ -326,13 +332,21 @@ module eb_timing_tb;
   always @(negedge clk) begin
     #0.5;
     if (checking) begin
+      // The registered outputs show reset values from the cycle after the
+      // first reset cycle on.
       if (!rst_n) begin
         check(tag[`EB_TAG_VALID] == 1'b0, "tag valid during reset");
-        check(tp_fire == 1'b0, "tp_fire during reset");
-        check(acc_valid == 1'b0, "accept during reset");
-        check(bp_req_ready == 1'b0, "pattern ready during reset");
-      end else begin
+      end
+      if (reset_seen && !running_before) begin
+        check(tp_fire == 1'b0, "tp_fire after reset");
+        check(acc_valid == 1'b0, "accept after reset");
+        check(bp_req_ready == 1'b0, "pattern ready after reset");
+      end
+      if (rst_n) begin
         check(tag[`EB_TAG_VALID] == 1'b1, "tag valid");
+        if (running_before)
+          check(tag[`EB_TAG_PHASE] == phase_next_before, $sformatf(
+                "phase %0d announced as %0d", tag[`EB_TAG_PHASE], phase_next_before));
         check(tag[`EB_TAG_PHASE] == m_phase, $sformatf("phase %0d", tag[`EB_TAG_PHASE]));
         check(tag[`EB_TAG_CROSSING] == m_crossing, $sformatf("crossing %0d", tag[`EB_TAG_CROSSING]
               ));
@@ -386,6 +400,13 @@ module eb_timing_tb;
         end
       end
     end
+  end
+
+  always @(negedge clk) begin
+    #0.6;
+    phase_next_before = phase_next;
+    running_before = rst_n;
+    if (!rst_n) reset_seen = 1'b1;
   end
 
   // accepts seen while a directed case captures them, for checks written

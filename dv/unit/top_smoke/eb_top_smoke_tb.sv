@@ -292,16 +292,36 @@ module eb_top_smoke_tb #(
       fail($sformatf("event trailer %h", trailer));
   endtask
 
+  // The reset reaches the units two cycles after the port. The transfer
+  // ports are closed while rst_n or either stage of the tree is low, and the
+  // unit outputs show reset values from the cycle after the units are reset.
+  logic reset_stage1 = 1'b1;
+  logic reset_stage2 = 1'b1;
+  logic reset_stage3 = 1'b1;
+
+  always_ff @(posedge clk) begin
+    reset_stage1 <= rst_n;
+    reset_stage2 <= reset_stage1;
+    reset_stage3 <= reset_stage2;
+  end
+
   task automatic check_cycle();
-    if (!rst_n) begin
+    if (!rst_n || !reset_stage1 || !reset_stage2) begin
+      if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid ||
+          m_axis_tvalid)
+        fail("transfer port open during reset");
+    end
+    if (!reset_stage3) begin
       if (m_tower_data != '0 || m_jet_data != '0 || m_lane_sof) fail("lanes not zero in reset");
-      if (!busy || m_axis_tvalid || irq || tp_fire) fail("busy, tvalid, irq or tp_fire in reset");
-      if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid)
-        fail("AXI4-Lite handshake in reset");
+      if (!busy || irq || tp_fire) fail("busy low, irq or tp_fire in reset");
       headers_after_reset = 0;
       frame_word = WORDS;
-      return;
     end
+    if (!rst_n || !reset_stage3) return;
+
+    // lanes stay zero after reset until the first header
+    if (headers_after_reset == 0 && !m_lane_sof && (m_tower_data != '0 || m_jet_data != '0))
+      fail("lanes not zero before the first header");
 
     // header pacing and frames
     if (m_lane_sof != (model_phase == 0))
@@ -334,7 +354,7 @@ module eb_top_smoke_tb #(
   endtask
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_stage2) begin
       model_phase <= 0;
       synced <= 1'b0;
     end else if (bcr_strobe && !synced) begin
@@ -449,7 +469,7 @@ module eb_top_smoke_tb #(
     bcr_cycle = -1;
     repeat (8) @(negedge clk);
     rst_n = 1'b1;
-    reset_end = cycle;
+    reset_end = cycle + 2;
 
     // registers
     axil_read(16'h0000, data);
