@@ -68,9 +68,12 @@ Units
    * - ``eb_regs``
      - chip
      - AXI4-Lite, global registers, configuration bus, status, rate meters
+   * - ``eb_reset_tree``
+     - chip
+     - reset branches of the units, gate of the transfer ports
    * - ``eb_top``
      - chip
-     - wiring
+     - wiring, port gates
 
 Shared pieces are modules of their own: ``eb_ram_1r1w`` and ``eb_ram_1p`` (RAM
 wrappers), ``eb_crc16_step``.
@@ -193,6 +196,56 @@ at offset 79 to the chip-level units. In a given cycle every slice presents the
 same channel slot ``c``, so the chip units see global channels ``15s + c`` for
 all ``s`` together.
 
+Reset
+-----
+
+``rst_n`` drives nothing but ``eb_reset_tree``, which has one branch for every
+slice and one each for ``eb_timing``, ``eb_tag_chain``, ``eb_sum``,
+``eb_frame``, ``eb_readout`` and ``eb_regs``. The read data register of the
+configuration bus in ``eb_top`` hangs on the branch of ``eb_regs``. A branch is
+two registers: stage 1 samples ``rst_n``, stage 2 samples stage 1 and is the
+synchronous reset of its unit, which gets it on its own ``rst_n`` port. With
+``rst_n`` low in cycle ``t`` the units are reset by the edge that ends cycle
+``t + 2``. Every branch has the same depth, so all units enter and leave reset
+in the same cycle, and the bunch-pattern and accept ports between units need no
+gate. The stage registers carry a ``keep`` attribute, because synthesis would
+otherwise join the equal registers of all branches into one that drives the
+whole chip.
+
+The transfer ports are closed by ``ports_open``, which is ``rst_n`` ANDed with a
+register of the tree holding the previous ``rst_n`` AND stage 1. That register
+equals stage 1 AND stage 2 of every branch, but it drives only the port gates in
+``eb_top``, so the path from the ``rst_n`` port to a ready or valid output is one
+AND gate with a small load. ``eb_top`` gates the strobes, ``s_axil_awvalid``,
+``s_axil_wvalid``, ``s_axil_arvalid``, ``s_axil_bready``, ``s_axil_rready`` and
+``m_axis_tready`` on their way in, and ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid`` and ``m_axis_tvalid`` on
+their way out. The units know nothing of it. ``eb_regs`` in reset shows
+``s_axil_arready`` high, for example, and only the top keeps it low.
+
+The lanes, ``m_lane_sof``, ``busy``, ``irq`` and ``tp_fire`` leave straight from
+unit registers and take their reset values when the reset reaches the units.
+For the lanes this needs an output register that loads the word of the next
+cycle. ``eb_timing`` exports ``phase_next``, the phase that it will show in the
+next cycle, which a BCR can move, and ``eb_frame`` registers ``m_lane_sof``
+from it. The header comes from ``tag_104``, which shows in one cycle what
+``tag_105`` shows in the next. At the header cycle the first payload word goes
+straight to the word register of each lane (``eb_frame_lane``) and the other
+twelve to a shift register. The CRC register starts at its initial value in the
+header cycle and steps over each word as it leaves, so the CRC word is loaded
+in the last step. A flag that is set at the first header after reset keeps the
+lanes at zero until then, so no word of a frame cut short by the reset leaves.
+
+As an example, let ``rst_n`` be high again from cycle ``u``. The units run from
+``u + 2``, which is phase 0 with the lanes still zero, and the first header
+leaves at ``u + 17``. The chain holds zero tags then, so the first six headers
+carry crossing 0 and the not-valid bit.
+
+The tree holds no reset of its own, so after power-up its stages, and with them
+the resets of the units, are unknown until ``rst_n`` has been low for a cycle
+and has passed both stages. The bound checkers in ``dv/sva`` therefore check
+nothing before their unit's first reset.
+
 Unit ports
 ----------
 
@@ -246,9 +299,17 @@ The number after a signal group is its offset.
    * - ``eb_timing``
      - strobes, ``commit_request``, ``tp_command``, shadow ``orbit_length``,
        ``tp_*``, ``ro_*``; bunch-pattern request port from ``eb_regs``
-     - ``tag_out`` (offset 0), ``tp_fire``, accept port, ``orbit_length_active``,
+     - ``tag_out`` (offset 0), ``phase_next``, ``tp_fire``, accept port,
+       ``orbit_length_active``,
        status (``synchronized``, ``commit_pending``, ``commit_holdoff``,
        ``pattern_busy``, error pulses, counters)
+   * - ``eb_sum``
+     - ``tag_79``, ``tower_et`` of every slice
+     - ``jet_element``, ``crossing_total``
+   * - ``eb_frame``
+     - ``phase_next``, ``tag_79``, ``tag_104``, ``tag_105``, 79: ``tower_et`` and
+       ``result_word`` of every slice; ``jet_element``, ``crossing_total``
+     - ``m_tower_data``, ``m_jet_data``, ``m_lane_sof``
    * - ``eb_readout``
      - ``tag_0``, ``tag_24``, ``tag_79``, ``sample_word`` and ``result_word`` of
        every slice, accept port, shadow ``busy_level``, ``busy_queue``
@@ -257,6 +318,9 @@ The number after a signal group is its offset.
      - ``s_axil_*``, status, ``tower_et`` of every slice with ``tag_79``
      - configuration bus, shadow globals, ``commit_request``, command pulses,
        bunch-pattern request port, ``irq``
+   * - ``eb_reset_tree``
+     - ``rst_n``
+     - ``branch_rst_n``, one bit per branch, ``ports_open``
 
 The accept port is ``acc_valid``, ``acc_event[23:0]``, ``acc_ecr[7:0]``,
 ``acc_crossing[11:0]``, ``acc_index[11:0]``, ``acc_test_pulse``,
