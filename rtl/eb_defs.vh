@@ -90,6 +90,18 @@
 `define EB_OFF_FRAME_HEADER  105
 `define EB_ALIGN_READ        20
 
+// Reset tree: one reset per unit of a slice
+`define EB_SLICE_RESETS      9
+`define EB_RESET_ALIGN       0
+`define EB_RESET_PLAYBACK    1
+`define EB_RESET_PED         2
+`define EB_RESET_FIR         3
+`define EB_RESET_SAT         4
+`define EB_RESET_PEAK        5
+`define EB_RESET_DECIDE      6
+`define EB_RESET_CAL         7
+`define EB_RESET_SPY         8
+
 // Output frame
 `define EB_FRAME_WORDS       15
 `define EB_PAYLOAD_WORDS     13

@@ -1,22 +1,48 @@
-// Reset tree. Every branch samples rst_n in two register stages of its own,
-// and the second stage is the synchronous reset of one unit. ports_open is
-// low in every cycle in which rst_n or either stage is low.
+// Reset tree. Every branch samples rst_n in a stage-1 register of its own,
+// and its stage-2 registers sample stage 1 and are the synchronous resets of
+// its unit. A slice branch has one stage-2 register per slice unit, every
+// other branch one. ports_open is low in every cycle in which rst_n or either
+// stage is low.
+`include "eb_defs.vh"
+
 module eb_reset_tree #(
-    parameter BRANCHES = 2
+    parameter SLICES = 16,
+    parameter UNITS  = 6
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
-    output wire [BRANCHES-1:0] branch_rst_n,
-    output wire                ports_open
+    input  wire                               clk,
+    input  wire                               rst_n,
+    output wire [SLICES*`EB_SLICE_RESETS-1:0] slice_rst_n,
+    output wire [                  UNITS-1:0] unit_rst_n,
+    output wire                               ports_open
 );
+
+  localparam PARTS = `EB_SLICE_RESETS;
 
   wire first_stage1;
 
-  genvar branch;
+  // The stages of all branches hold equal values, and synthesis would join
+  // them into one register that drives every unit, so they are kept.
+  genvar slice, part, unit;
   generate
-    for (branch = 0; branch < BRANCHES; branch = branch + 1) begin : gen_branch
-      // The stages of all branches hold equal values, and synthesis would
-      // join them into one register that drives every unit, so they are kept.
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : gen_slice
+      (* keep *) reg stage1_reg;
+
+      always @(posedge clk) begin
+        stage1_reg <= rst_n;
+      end
+
+      for (part = 0; part < PARTS; part = part + 1) begin : gen_part
+        (* keep *) reg stage2_reg;
+
+        always @(posedge clk) begin
+          stage2_reg <= stage1_reg;
+        end
+
+        assign slice_rst_n[slice*PARTS+part] = stage2_reg;
+      end
+    end
+
+    for (unit = 0; unit < UNITS; unit = unit + 1) begin : gen_unit
       (* keep *)reg stage1_reg;
       (* keep *)reg stage2_reg;
 
@@ -25,10 +51,10 @@ module eb_reset_tree #(
         stage2_reg <= stage1_reg;
       end
 
-      if (branch == 0) begin : gen_first
+      if (unit == 0) begin : gen_first
         assign first_stage1 = stage1_reg;
       end
-      assign branch_rst_n[branch] = stage2_reg;
+      assign unit_rst_n[unit] = stage2_reg;
     end
   endgenerate
 

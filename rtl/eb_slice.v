@@ -4,45 +4,46 @@
 module eb_slice #(
     parameter SLICE = 0
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire [    `EB_LANE_W-1:0] s_lane_data,
-    input  wire [     `EB_TAG_W-1:0] tag_0,
-    input  wire [     `EB_TAG_W-1:0] tag_20,
-    input  wire [     `EB_TAG_W-1:0] tag_22,
-    input  wire [     `EB_TAG_W-1:0] tag_24,
-    input  wire [     `EB_TAG_W-1:0] tag_60,
-    input  wire [     `EB_TAG_W-1:0] tag_76,
-    input  wire [     `EB_TAG_W-1:0] tag_78,
-    input  wire [     `EB_TAG_W-1:0] tag_79,
-    input  wire [`EB_CROSSING_W-1:0] orbit_length,
-    input  wire                      clear_flags,
-    input  wire                      clear_counters,
-    input  wire [     `EB_RAW_W-1:0] sat_code,
-    input  wire [    `EB_VETO_W-1:0] veto,
-    input  wire [   `EB_TABLE_W-1:0] decision_table,
-    input  wire                      spy_source,
-    input  wire                      spy_on_accept,
-    input  wire                      spy_on_test_pulse,
-    input  wire [               7:0] spy_post,
-    input  wire                      playback_enable,
-    input  wire [               4:0] playback_length,
-    input  wire                      spy_trigger,
-    input  wire                      spy_arm,
-    input  wire                      acc_valid,
-    input  wire                      tp_fire,
-    input  wire                      cfg_write,
-    input  wire                      cfg_read,
-    input  wire [`EB_CFG_ADDR_W-1:0] cfg_addr,
-    input  wire [              31:0] cfg_wdata,
-    input  wire [               3:0] cfg_wstrb,
-    output wire [              31:0] cfg_rdata,
-    output wire [    `EB_LANE_W-1:0] sample_word,
-    output wire [    `EB_LANE_W-1:0] result_word,
-    output wire [      `EB_ET_W-1:0] tower_et,
-    output wire                      lane_locked,
-    output wire                      lane_error,
-    output wire                      channel_error
+    input  wire                        clk,
+    // one reset per unit, each from a register of the reset tree
+    input  wire [`EB_SLICE_RESETS-1:0] rst_n,
+    input  wire [      `EB_LANE_W-1:0] s_lane_data,
+    input  wire [       `EB_TAG_W-1:0] tag_0,
+    input  wire [       `EB_TAG_W-1:0] tag_20,
+    input  wire [       `EB_TAG_W-1:0] tag_22,
+    input  wire [       `EB_TAG_W-1:0] tag_24,
+    input  wire [       `EB_TAG_W-1:0] tag_60,
+    input  wire [       `EB_TAG_W-1:0] tag_76,
+    input  wire [       `EB_TAG_W-1:0] tag_78,
+    input  wire [       `EB_TAG_W-1:0] tag_79,
+    input  wire [  `EB_CROSSING_W-1:0] orbit_length,
+    input  wire                        clear_flags,
+    input  wire                        clear_counters,
+    input  wire [       `EB_RAW_W-1:0] sat_code,
+    input  wire [      `EB_VETO_W-1:0] veto,
+    input  wire [     `EB_TABLE_W-1:0] decision_table,
+    input  wire                        spy_source,
+    input  wire                        spy_on_accept,
+    input  wire                        spy_on_test_pulse,
+    input  wire [                 7:0] spy_post,
+    input  wire                        playback_enable,
+    input  wire [                 4:0] playback_length,
+    input  wire                        spy_trigger,
+    input  wire                        spy_arm,
+    input  wire                        acc_valid,
+    input  wire                        tp_fire,
+    input  wire                        cfg_write,
+    input  wire                        cfg_read,
+    input  wire [  `EB_CFG_ADDR_W-1:0] cfg_addr,
+    input  wire [                31:0] cfg_wdata,
+    input  wire [                 3:0] cfg_wstrb,
+    output wire [                31:0] cfg_rdata,
+    output wire [      `EB_LANE_W-1:0] sample_word,
+    output wire [      `EB_LANE_W-1:0] result_word,
+    output wire [        `EB_ET_W-1:0] tower_et,
+    output wire                        lane_locked,
+    output wire                        lane_error,
+    output wire                        channel_error
 );
 
   // unit read data
@@ -90,7 +91,7 @@ module eb_slice #(
       .SLICE(SLICE)
   ) u_align (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n[`EB_RESET_ALIGN]),
       .s_lane_data   (s_lane_data),
       .tag_0         (tag_0),
       .tag_20        (tag_20),
@@ -115,7 +116,7 @@ module eb_slice #(
       .SLICE(SLICE)
   ) u_playback (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n[`EB_RESET_PLAYBACK]),
       .tag_20         (tag_20),
       .tag_22         (tag_22),
       .playback_enable(playback_enable),
@@ -136,7 +137,7 @@ module eb_slice #(
       .SLICE(SLICE)
   ) u_ped (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_n[`EB_RESET_PED]),
       .tag_22     (tag_22),
       .al_raw     (pb_raw),
       .al_mask    (pb_mask),
@@ -156,7 +157,7 @@ module eb_slice #(
       .SLICE(SLICE)
   ) u_fir (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_n[`EB_RESET_FIR]),
       .tag_24   (tag_24),
       .ped_d    (ped_d),
       .ped_mask (ped_mask),
@@ -174,7 +175,7 @@ module eb_slice #(
       .SLICE(SLICE)
   ) u_sat (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_n[`EB_RESET_SAT]),
       .cfg_write(cfg_write),
       .cfg_read (cfg_read),
       .cfg_addr (cfg_addr),
@@ -196,7 +197,7 @@ module eb_slice #(
       .SLICE(SLICE)
   ) u_peak (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_n[`EB_RESET_PEAK]),
       .cfg_write(cfg_write),
       .cfg_read (cfg_read),
       .cfg_addr (cfg_addr),
@@ -215,7 +216,7 @@ module eb_slice #(
       .SLICE(SLICE)
   ) u_decide (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n[`EB_RESET_DECIDE]),
       .cfg_write     (cfg_write),
       .cfg_read      (cfg_read),
       .cfg_addr      (cfg_addr),
@@ -242,7 +243,7 @@ module eb_slice #(
       .SLICE(SLICE)
   ) u_cal (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_n[`EB_RESET_CAL]),
       .cfg_write   (cfg_write),
       .cfg_read    (cfg_read),
       .cfg_addr    (cfg_addr),
@@ -265,7 +266,7 @@ module eb_slice #(
       .SLICE(SLICE)
   ) u_spy (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n[`EB_RESET_SPY]),
       .tag_22           (tag_22),
       .tag_24           (tag_24),
       .tag_79           (tag_79),
@@ -287,11 +288,11 @@ module eb_slice #(
       .cfg_rdata        (spy_rdata)
   );
 
-  // read data, one more register
+  // read data, one more register, reset with eb_cal
   reg [31:0] cfg_rdata_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n[`EB_RESET_CAL]) begin
       cfg_rdata_reg <= 32'd0;
     end else begin
       cfg_rdata_reg <= align_rdata | ped_rdata | fir_rdata | sat_rdata |

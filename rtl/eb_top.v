@@ -60,24 +60,27 @@ module eb_top #(
   localparam OFF_FRAME_HEADER = `EB_OFF_FRAME_HEADER;
 
   // reset tree, one branch per slice and per chip-level unit
-  localparam BRANCH_TIMING = NUM_SLICES;
-  localparam BRANCH_TAGS = NUM_SLICES + 1;
-  localparam BRANCH_SUMS = NUM_SLICES + 2;
-  localparam BRANCH_FRAME = NUM_SLICES + 3;
-  localparam BRANCH_READOUT = NUM_SLICES + 4;
-  localparam BRANCH_REGS = NUM_SLICES + 5;
-  localparam BRANCHES = NUM_SLICES + 6;
+  localparam UNIT_TIMING = 0;
+  localparam UNIT_TAGS = 1;
+  localparam UNIT_SUMS = 2;
+  localparam UNIT_FRAME = 3;
+  localparam UNIT_READOUT = 4;
+  localparam UNIT_REGS = 5;
+  localparam UNITS = 6;
 
-  wire [BRANCHES-1:0] branch_rst_n;
+  wire [NUM_SLICES*`EB_SLICE_RESETS-1:0] slice_rst_n;
+  wire [UNITS-1:0] unit_rst_n;
   wire ports_open;
 
   eb_reset_tree #(
-      .BRANCHES(BRANCHES)
+      .SLICES(NUM_SLICES),
+      .UNITS (UNITS)
   ) u_reset_tree (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .branch_rst_n(branch_rst_n),
-      .ports_open  (ports_open)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .slice_rst_n(slice_rst_n),
+      .unit_rst_n (unit_rst_n),
+      .ports_open (ports_open)
   );
 
   // Closed ports ignore their strobes, valids and readies, and show their own
@@ -229,7 +232,7 @@ module eb_top #(
 
   eb_timing u_timing (
       .clk                (clk),
-      .rst_n              (branch_rst_n[BRANCH_TIMING]),
+      .rst_n              (unit_rst_n[UNIT_TIMING]),
       .bcr_strobe         (bcr_open),
       .ecr_strobe         (ecr_open),
       .l1a_strobe         (l1a_open),
@@ -282,7 +285,7 @@ module eb_top #(
       .DEPTH(CHAIN_DEPTH)
   ) u_tag_chain (
       .clk     (clk),
-      .rst_n   (branch_rst_n[BRANCH_TAGS]),
+      .rst_n   (unit_rst_n[UNIT_TAGS]),
       .tag_in  (tag_out),
       .tag_taps(tag_taps)
   );
@@ -294,7 +297,7 @@ module eb_top #(
           .SLICE(s)
       ) u_slice (
           .clk              (clk),
-          .rst_n            (branch_rst_n[s]),
+          .rst_n            (slice_rst_n[s*`EB_SLICE_RESETS+:`EB_SLICE_RESETS]),
           .s_lane_data      (s_lane_data[s*`EB_LANE_W+:`EB_LANE_W]),
           .tag_0            (tag_0),
           .tag_20           (tag_20),
@@ -349,7 +352,7 @@ module eb_top #(
 
   // on the branch of the register block, whose read path it belongs to
   always @(posedge clk) begin
-    if (!branch_rst_n[BRANCH_REGS]) begin
+    if (!unit_rst_n[UNIT_REGS]) begin
       cfg_rdata_reg <= 32'd0;
     end else begin
       cfg_rdata_reg <= slice_rdata_any;
@@ -360,7 +363,7 @@ module eb_top #(
       .NUM_SLICES(NUM_SLICES)
   ) u_sum (
       .clk           (clk),
-      .rst_n         (branch_rst_n[BRANCH_SUMS]),
+      .rst_n         (unit_rst_n[UNIT_SUMS]),
       .tag_79        (tag_79),
       .tower_et      (tower_et),
       .jet_element   (jet_element),
@@ -371,7 +374,7 @@ module eb_top #(
       .NUM_SLICES(NUM_SLICES)
   ) u_frame (
       .clk           (clk),
-      .rst_n         (branch_rst_n[BRANCH_FRAME]),
+      .rst_n         (unit_rst_n[UNIT_FRAME]),
       .phase_next    (phase_next),
       .tag_79        (tag_79),
       .tag_104       (tag_104),
@@ -389,7 +392,7 @@ module eb_top #(
       .NUM_SLICES(NUM_SLICES)
   ) u_readout (
       .clk           (clk),
-      .rst_n         (branch_rst_n[BRANCH_READOUT]),
+      .rst_n         (unit_rst_n[UNIT_READOUT]),
       .tag_0         (tag_0),
       .tag_24        (tag_24),
       .tag_79        (tag_79),
@@ -422,7 +425,7 @@ module eb_top #(
       .NUM_SLICES(NUM_SLICES)
   ) u_regs (
       .clk              (clk),
-      .rst_n            (branch_rst_n[BRANCH_REGS]),
+      .rst_n            (unit_rst_n[UNIT_REGS]),
       .s_axil_awaddr    (s_axil_awaddr),
       .s_axil_awvalid   (awvalid_open),
       .s_axil_awready   (regs_awready),
