@@ -2,44 +2,43 @@
 /* verilator lint_off DECLFILENAME */
 
 module eb_reset_tree_checker #(
-    parameter int BRANCHES = 2
+    parameter int STAGE2_COUNT = 2
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                first_stage1,
-    input logic [BRANCHES-1:0] branch_rst_n,
-    input logic                ports_open
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    first_stage1,
+    input logic [STAGE2_COUNT-1:0] stage2,
+    input logic                    ports_open
 );
 
   // the stages hold unknown values until rst_n has passed both
-  int cycles_seen = 0;
+  int   cycles_seen = 0;
+  logic rst_n_1;
+  logic rst_n_2;
 
   always_ff @(posedge clk) begin
     if (cycles_seen < 2) cycles_seen <= cycles_seen + 1;
+    rst_n_1 <= rst_n;
+    rst_n_2 <= rst_n_1;
   end
 
+  wire any_low = !rst_n || !rst_n_1 || !first_stage1 || !(&stage2);
+
   a_stage1_delay :
-  assert property (@(posedge clk) disable iff (cycles_seen < 1) first_stage1 == $past(rst_n))
+  assert property (@(posedge clk) disable iff (cycles_seen < 1) first_stage1 == rst_n_1)
   else $error("eb_reset_tree: stage 1 is not rst_n of the cycle before");
 
   a_stage2_delay :
-  assert property (@(posedge clk) disable iff (cycles_seen < 2) branch_rst_n == {BRANCHES{$past(
-      rst_n, 2
-  )}})
-  else $error("eb_reset_tree: a stage-2 output is not rst_n of two cycles before");
+  assert property (@(posedge clk) disable iff (cycles_seen < 2) stage2 == {STAGE2_COUNT{rst_n_2}})
+  else $error("eb_reset_tree: a stage-2 register is not rst_n of two cycles before");
 
   a_closed_in_reset :
-  assert property (@(posedge clk) disable iff (cycles_seen < 2) (!rst_n || !$past(
-      rst_n
-  ) || !first_stage1 || !(&branch_rst_n)) |-> !ports_open)
+  assert property (@(posedge clk) disable iff (cycles_seen < 2) any_low |-> !ports_open)
   else $error("eb_reset_tree: ports open while rst_n or a stage is low");
 
   a_open_after_reset :
-  assert property (@(posedge clk) disable iff (cycles_seen < 2) (rst_n && $past(
-      rst_n
-  ) && $past(
-      rst_n, 2
-  )) |-> ports_open)
+  assert property (@(posedge clk) disable iff (cycles_seen < 2)
+      (rst_n && rst_n_1 && rst_n_2) |-> ports_open)
   else $error("eb_reset_tree: ports closed with rst_n high for three cycles");
 
 endmodule
@@ -80,12 +79,12 @@ module eb_top_ports_checker (
 endmodule
 
 bind eb_reset_tree eb_reset_tree_checker #(
-    .BRANCHES(BRANCHES)
+    .STAGE2_COUNT(SLICES * `EB_SLICE_RESETS + UNITS)
 ) u_reset_tree_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .first_stage1(first_stage1),
-    .branch_rst_n(branch_rst_n),
+    .stage2      ({slice_rst_n, unit_rst_n}),
     .ports_open  (ports_open)
 );
 
