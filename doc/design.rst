@@ -202,14 +202,20 @@ Reset
 ``rst_n`` drives nothing but ``eb_reset_tree``, which has one branch for every
 slice and one each for ``eb_timing``, ``eb_tag_chain``, ``eb_sum``,
 ``eb_frame``, ``eb_readout`` and ``eb_regs``. The read data register of the
-configuration bus in ``eb_top`` hangs on the branch of ``eb_regs``. A branch is
-two registers: stage 1 samples ``rst_n``, stage 2 samples stage 1 and is the
-synchronous reset of its unit, which gets it on its own ``rst_n`` port. With
-``rst_n`` low in cycle ``t`` the units are reset by the edge that ends cycle
-``t + 2``. Every branch has the same depth, so all units enter and leave reset
-in the same cycle, and the bunch-pattern and accept ports between units need no
-gate. The stage registers carry a ``keep`` attribute, because synthesis would
-otherwise join the equal registers of all branches into one that drives the
+configuration bus in ``eb_top`` hangs on the branch of ``eb_regs``. A branch
+has two register stages: stage 1 samples ``rst_n``, stage 2 samples stage 1 and
+is the synchronous reset of its unit, which gets it on its own ``rst_n`` port.
+With ``rst_n`` low in cycle ``t`` the units are reset by the edge that ends
+cycle ``t + 2``. Every branch has the same depth, so all units enter and leave
+reset in the same cycle, and the bunch-pattern and accept ports between units
+need no gate.
+
+A slice branch has nine stage-2 registers, one for each unit of the slice
+(``EB_RESET_*`` in ``eb_defs.vh``), and ``eb_slice`` takes them as a vector on
+its ``rst_n`` port. With one register for the whole slice, the small build
+missed the clock by 5 ps in synthesis on the buffer tree of that register, and
+with nine it meets. The stage registers carry a ``keep`` attribute, because
+synthesis would otherwise join the equal registers into one that drives the
 whole chip.
 
 The transfer ports are closed by ``ports_open``, which is ``rst_n`` ANDed with a
@@ -288,7 +294,8 @@ The number after a signal group is its offset.
      - ``tag_60``, 60: ``fir_y``; ``tag_78``, 78: ``dec_*``
      - 79: ``result_word[15:0]``, ``tower_et[9:0]``
    * - ``eb_slice``
-     - ``s_lane_data[15:0]``, taps 0, 20, 22, 24, 60, 76, 78, ``orbit_length``,
+     - ``rst_n[8:0]``, one bit per unit, ``s_lane_data[15:0]``, taps 0, 20, 22,
+       24, 60, 76, 78, ``orbit_length``,
        ``clear_flags``, ``sat_code``, ``veto``, ``decision_table``
      - 24: ``sample_word``; 79: ``result_word``, ``tower_et``;
        ``lane_locked``, ``lane_error``, ``channel_error``
@@ -320,7 +327,8 @@ The number after a signal group is its offset.
        bunch-pattern request port, ``irq``
    * - ``eb_reset_tree``
      - ``rst_n``
-     - ``branch_rst_n``, one bit per branch, ``ports_open``
+     - ``slice_rst_n``, nine bits per slice, ``unit_rst_n``, one bit per
+       chip-level unit, ``ports_open``
 
 The accept port is ``acc_valid``, ``acc_event[23:0]``, ``acc_ecr[7:0]``,
 ``acc_crossing[11:0]``, ``acc_index[11:0]``, ``acc_test_pulse``,
