@@ -96,29 +96,26 @@ module eb_regs_checker #(
       !s_axil_awready && !s_axil_wready && !s_axil_bvalid && !s_axil_rvalid && !irq)
   else $error("eb_regs: ready, valid or irq high after reset");
 
-  // master side, checked so that a broken stimulus shows up here
+  // Master side, checked so that a broken stimulus shows up here. The port
+  // gate in eb_top drops a valid when rst_n falls, two cycles before the reset
+  // reaches this unit, so a dropped valid must be followed by that reset.
   a_awvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
-      s_axil_awaddr
-  ))
+      s_axil_awvalid && !s_axil_awready ##1 !(s_axil_awvalid && $stable(s_axil_awaddr))
+      |-> ##[0:2] !unit_rst_n)
   else $error("eb_regs: AWVALID or AWADDR changed before AWREADY");
 
   a_wvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_wvalid && !s_axil_wready |=>
-      s_axil_wvalid && $stable(
-      s_axil_wdata
-  ) && $stable(
-      s_axil_wstrb
-  ))
+      s_axil_wvalid && !s_axil_wready ##1
+      !(s_axil_wvalid && $stable(s_axil_wdata) && $stable(s_axil_wstrb))
+      |-> ##[0:2] !unit_rst_n)
   else $error("eb_regs: WVALID or write data changed before WREADY");
 
   a_arvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
-      s_axil_araddr
-  ))
+      s_axil_arvalid && !s_axil_arready ##1 !(s_axil_arvalid && $stable(s_axil_araddr))
+      |-> ##[0:2] !unit_rst_n)
   else $error("eb_regs: ARVALID or ARADDR changed before ARREADY");
 
   // slave side
