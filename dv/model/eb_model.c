@@ -186,7 +186,9 @@ struct eb_model {
     int64_t cycle;
     int started;
     int in_reset;
-    int reset_first;
+    int reset_history;
+    int ports_known;
+    int ports_closed;
     int64_t reset_t0;
 
     /* timing unit */
@@ -472,7 +474,7 @@ static void reset_state(eb_model *m) {
     m->ecr_count = 0;
     m->sticky = 0;
     m->irq_enable = 0;
-    m->irq_enable_change = m->cycle;
+    m->irq_enable_change = -1000000;
     m->sync_change = m->cycle;
     m->sticky_change = m->cycle;
     m->orbit_change = m->cycle;
@@ -1041,7 +1043,7 @@ void eb_model_set_option(eb_model *m, int option, int value) {
 static void update_outputs(eb_model *m) {
     memset(m->lane_out, 0, sizeof m->lane_out);
     m->sof_out = 0;
-    m->lanes_defined = m->started && !m->reset_first;
+    m->lanes_defined = m->started;
     if (m->in_reset || !m->started) return;
     if (m->cycle < m->lanes_free_until) m->lanes_defined = 0;
     while (m->frame_count > 1) {
@@ -1066,32 +1068,47 @@ void eb_model_cycle(eb_model *m, int rst_n, int strobes, const uint32_t *lanes) 
     clear_message(m);
     m->cycle++;
 
-    if (!rst_n) {
-        m->reset_first = !m->in_reset;
+    /* Bit k is set when rst_n was low k cycles ago. The tree delays the reset by two cycles for
+     * the units, and the ports stay closed while any of the last three samples was low. */
+    m->reset_history = ((m->reset_history << 1) | !rst_n) & 0xF;
+    if (!rst_n) m->ports_known = 1;
+    m->ports_closed = (m->reset_history & 0x7) != 0;
+    int units_reset = (m->reset_history >> 3) & 1;
+    int reset_edge = (m->reset_history >> 2) & 1;
+
+    if (units_reset && reset_edge) {
         m->in_reset = 1;
         m->started = 1;
         reset_state(m);
         update_outputs(m);
         return;
     }
-    if (!m->started) {
+    if (!m->started && !units_reset) {
         update_outputs(m);
         return;
     }
+    if (m->ports_closed) strobes = 0;
 
     int new_crossing = 0;
-    if (m->in_reset) {
+    if (units_reset) {
+        /* first cycle after reset; a one-cycle reset has no cycle in reset before it */
+        if (!m->in_reset) {
+            m->cycle--;
+            reset_state(m);
+            m->cycle++;
+        }
         m->in_reset = 0;
-        m->reset_first = 0;
+        m->started = 1;
         m->seq = 0;
         m->phase = 0;
         m->crossing = 0;
         m->reset_t0 = m->cycle;
         m->pattern_from = m->cycle;
         new_crossing = 1;
+        /* the lanes stay zero until the header of T0(1) */
         uint16_t words[MAX_SLICES][FRAME_WORDS];
         not_valid_frame(m, words);
-        for (int i = 0; i < 7; i++) schedule_frame(m, m->cycle + 15 * i, words);
+        for (int i = 1; i < 7; i++) schedule_frame(m, m->cycle + 15 * i, words);
     } else if (m->force_zero) {
         m->force_zero = 0;
         m->phase = 0;
@@ -1172,12 +1189,13 @@ int eb_model_lanes(eb_model *m, uint32_t *tower, uint32_t *jet, int *sof) {
 }
 
 int eb_model_tp_fire(eb_model *m) {
-    return !m->in_reset && m->started && m->tp_fire_cycle == m->cycle;
+    if (!m->started) return -1;
+    return !m->in_reset && m->tp_fire_cycle == m->cycle;
 }
 
 int eb_model_busy_required(eb_model *m) {
     if (!m->started) return 0;
-    if (m->in_reset) return !m->reset_first;
+    if (m->in_reset) return 1;
     return m->seq < 128;
 }
 
@@ -1207,7 +1225,7 @@ int eb_model_irq(eb_model *m) {
     int any_lane, any_channel, level = 0;
     int64_t change;
     int settled;
-    if (!m->started || m->reset_first) return -1;
+    if (!m->started) return -1;
     if (m->in_reset) return 0;
     if (m->cycle - m->irq_enable_change <= 4) return -1;
     settled = readout_settled(m, m->cycle);
@@ -1232,7 +1250,11 @@ int eb_model_irq(eb_model *m) {
 }
 
 int eb_model_in_reset(eb_model *m) {
-    return m->started && m->in_reset && !m->reset_first;
+    return m->started && m->in_reset;
+}
+
+int eb_model_ports_closed(eb_model *m) {
+    return m->ports_known && m->ports_closed;
 }
 
 /* Registers */

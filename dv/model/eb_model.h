@@ -56,13 +56,13 @@ int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
 
 /* Expected output lanes of the current edge: tower lanes (16 bits each, six
  * words written), jet lanes (two words written) and m_lane_sof. Returns 0 where
- * the edge has no defined value, 1 otherwise. The first edge of a reset shows
- * what came before it, and after the first BCR the not-valid frames in flight
- * may keep their cadence or move with the new phase, so the lanes are free
- * until the first frame of the new phase. */
+ * the edge has no defined value, 1 otherwise. Before the first reset reaches
+ * the units nothing is defined, and after the first BCR the not-valid frames in
+ * flight may keep their cadence or move with the new phase, so the lanes are
+ * free until the first frame of the new phase. */
 int eb_model_lanes(eb_model *m, uint32_t *tower, uint32_t *jet, int *sof);
 
-/* Expected tp_fire of the current edge */
+/* Expected tp_fire of the current edge, -1 before the first reset reaches the units */
 int eb_model_tp_fire(eb_model *m);
 
 /* 1 when busy must be high on the current edge (reset and the first 128
@@ -73,9 +73,13 @@ int eb_model_busy_required(eb_model *m);
  * specification leaves free decides it */
 int eb_model_irq(eb_model *m);
 
-/* 1 when the current edge is a reset edge after the first one, so AXI ready
- * and valid outputs, irq and tp_fire must be low */
+/* 1 when the units are in reset on the current edge: cycles t + 3 to u + 1 when
+ * rst_n is low in cycles t to u - 1 */
 int eb_model_in_reset(eb_model *m);
+
+/* 1 when rst_n or a stage of the reset tree is low on the current edge, so the
+ * AXI ready and valid outputs and TVALID must be low and strobes are ignored */
+int eb_model_ports_closed(eb_model *m);
 
 /* One readout beat taken on the current edge, with the edge on which its
  * TVALID rose. Returns 0, or the number of mismatches found when an event
