@@ -72,6 +72,7 @@ TOP_TESTS := smoke random reset reset_points flat_top sat_edges adjacent parity_
   commit_pulse bcr switch_all overflow test_pulse registers pedestal playback orbit_length reset_cycles readout_settings pattern_access pattern_read_holdoff axil_stall parity_window overflow_kinds overflow_lost
 TOP_TESTS += overflow_fill overflow_alternate overflow_ecr_wrap overflow_commit overflow_limit
 TOP_TESTS += rate_meter
+TOP_TESTS += reset_pulse
 
 $(call sim_build, tb_small, tb, $(TB_FILES), -GNUM_SLICES=4)
 $(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)

@@ -3,6 +3,7 @@
 class eb_strobe_driver;
   eb_knobs knobs;
   int      requested;
+  int      forced;
   int      since_accept;
 
   function new(eb_knobs knobs);
@@ -13,14 +14,17 @@ class eb_strobe_driver;
     requested |= strobes;
   endfunction
 
-  // strobes for the next edge
-  function int next(bit rst_n);
-    int strobes = requested;
-    if (!rst_n) begin
+  // strobes for the next edge; requested ones wait for open ports, forced ones go out at once
+  function int next(bit open);
+    int strobes = requested | forced;
+    if (!open) begin
+      strobes = forced;
+      forced = 0;
       since_accept = 0;
-      return 0;
+      return strobes;
     end
     requested = 0;
+    forced = 0;
     since_accept++;
     if (knobs.accepts_on && since_accept >= 15 * knobs.accept_min) begin
       int spread = 15 * (knobs.accept_mean - knobs.accept_min);
@@ -51,6 +55,8 @@ class eb_axil_txn;
   bit            reported;
   int            aw_wait;
   int            w_wait;
+  longint        aw_cycle;
+  longint        w_cycle;
   longint        ar_cycle;
   longint        done_cycle;
 endclass
@@ -94,10 +100,16 @@ class eb_axil_master;
     return write_now != null || read_now != null || writes.size() != 0 || reads.size() != 0;
   endfunction
 
-  function void sample (longint cycle, bit in_reset);
+  function void sample (longint cycle, bit closed);
     if (write_now != null) begin
-      if (vif.awvalid && vif.awready) write_now.aw_done = 1;
-      if (vif.wvalid && vif.wready) write_now.w_done = 1;
+      if (vif.awvalid && vif.awready) begin
+        write_now.aw_done  = 1;
+        write_now.aw_cycle = cycle;
+      end
+      if (vif.wvalid && vif.wready) begin
+        write_now.w_done  = 1;
+        write_now.w_cycle = cycle;
+      end
       if (write_now.aw_done && write_now.w_done && !write_now.reported) begin
         write_now.reported = 1;
         write_now.expected_response = sb.write(write_now.addr, write_now.data, write_now.strb);
@@ -121,7 +133,7 @@ class eb_axil_master;
         completed++;
         write_now = null;
       end
-    end else if (vif.bvalid === 1'b1 && !in_reset) begin
+    end else if (vif.bvalid === 1'b1 && !closed) begin
       sb.error("AXI write channel idle", "BVALID low", "BVALID high");
     end
 
@@ -143,7 +155,7 @@ class eb_axil_master;
         completed++;
         read_now = null;
       end
-    end else if (vif.rvalid === 1'b1 && !in_reset) begin
+    end else if (vif.rvalid === 1'b1 && !closed) begin
       sb.error("AXI read channel idle", "RVALID low", "RVALID high");
     end
   endfunction
@@ -279,8 +291,8 @@ class eb_axis_sink;
     monitor.reset();
   endfunction
 
-  function void sample (longint cycle, bit in_reset);
-    if (pending && !in_reset) begin
+  function void sample (longint cycle, bit closed);
+    if (pending && !closed) begin
       if (vif.tvalid !== 1'b1 || vif.tdata !== pending_data || vif.tlast !== pending_last)
         sb.error("stream beat held by TREADY low", $sformatf(
                  "TVALID 1 data %016x last %0d", pending_data, pending_last), $sformatf(
@@ -296,8 +308,9 @@ class eb_axis_sink;
     pending_last = vif.tlast;
   endfunction
 
-  function void drive(bit rst_n);
-    vif.tready = rst_n && !stalled && ($urandom_range(0, 99) < knobs.tready_per_cent);
+  // TREADY keeps its pattern in reset, where it must have no effect
+  function void drive();
+    vif.tready = !stalled && ($urandom_range(0, 99) < knobs.tready_per_cent);
   endfunction
 endclass
 

@@ -20,12 +20,23 @@ class eb_env;
   longint            cycle;
   event              sampled;
   int                reset_edges;
-  bit                previous_rst_n   = 1;
+  int                closed_left;
   bit                bcr_since_reset;
   longint            last_progress;
   int                last_completed;
   longint            last_beats;
   string             stop_reason;
+
+  // ports as sampled on the latest edge
+  bit                seen_closed;
+  int                seen_transfer;  // awready wready arready bvalid rvalid tvalid, bits 5 to 0
+  bit                seen_lanes_zero;
+  bit                seen_lane_sof;
+  bit                seen_busy;
+  bit                seen_irq;
+  longint            last_low_cycle;
+  longint            last_l1a_cycle;
+  longint            closed_edges;
 
   function new(eb_knobs knobs, virtual eb_port_if port, virtual eb_axil_if axil_vif,
                virtual eb_axis_if axis_vif);
@@ -48,6 +59,7 @@ class eb_env;
 
   function void init_signals();
     port.rst_n = 0;
+    closed_left = 2;
     port.lane_data = '0;
     port.bcr_strobe = 0;
     port.ecr_strobe = 0;
@@ -70,10 +82,11 @@ class eb_env;
         (port.l1a_strobe ? STROBE_L1A : 0) | (port.tp_request ? STROBE_TP : 0);
   endfunction
 
-  function void check_reset_outputs();
+  function void check_closed_ports();
+    closed_edges++;
     if (axil_vif.awready !== 0 || axil_vif.wready !== 0 || axil_vif.arready !== 0 ||
         axil_vif.bvalid !== 0 || axil_vif.rvalid !== 0)
-      sb.error("rst_n low", "AXI ready and valid outputs low", $sformatf(
+      sb.error("ports closed by the reset", "AXI ready and valid outputs low", $sformatf(
                "awready %b wready %b arready %b bvalid %b rvalid %b",
                axil_vif.awready,
                axil_vif.wready,
@@ -82,12 +95,11 @@ class eb_env;
                axil_vif.rvalid
                ));
     if (axis_vif.tvalid !== 0)
-      sb.error("rst_n low", "TVALID low", $sformatf("%b", axis_vif.tvalid));
-    if (port.irq !== 0) sb.error("rst_n low", "irq low", $sformatf("%b", port.irq));
+      sb.error("ports closed by the reset", "TVALID low", $sformatf("%b", axis_vif.tvalid));
   endfunction
 
   function void sample ();
-    bit first_reset_edge = previous_rst_n && !port.rst_n;
+    bit closed;
     cycle++;
     sb.step(port.rst_n, strobes_now(), port.lane_data);
     if (knobs.verbose && strobes_now() != 0)
@@ -105,32 +117,45 @@ class eb_env;
               sb.model
           )
       );
-    if (eb_model_in_reset(sb.model)) check_reset_outputs();
-    if (!first_reset_edge) begin
-      if (port.tp_fire !== 1'(eb_model_tp_fire(sb.model)))
-        sb.error("tp_fire", $sformatf("%0d", eb_model_tp_fire(sb.model)), $sformatf(
-                 "%b", port.tp_fire));
-      if (eb_model_irq(sb.model) >= 0 && port.irq !== 1'(eb_model_irq(sb.model)))
-        sb.error("irq, the OR of the enabled sticky flags", $sformatf("%0d", eb_model_irq(sb.model)
-                 ), $sformatf("%b", port.irq));
-      if (eb_model_busy_required(sb.model) && port.busy !== 1)
-        sb.error(
-            $sformatf(
-            "busy in reset or the first 128 crossings (crossing seq %0d)", eb_model_seq(sb.model)),
-            "1", $sformatf("%b", port.busy));
-      eb_model_busy_seen(sb.model, port.busy === 1'b1 ? 1 : port.busy === 1'b0 ? 0 : -1);
-    end
+    closed = eb_model_ports_closed(sb.model) != 0;
+    if (closed) check_closed_ports();
+    seen_closed = closed;
+    seen_transfer = {
+      26'b0,
+      axil_vif.awready === 1'b1,
+      axil_vif.wready === 1'b1,
+      axil_vif.arready === 1'b1,
+      axil_vif.bvalid === 1'b1,
+      axil_vif.rvalid === 1'b1,
+      axis_vif.tvalid === 1'b1
+    };
+    seen_lanes_zero = port.tower_data === '0 && port.jet_data === '0;
+    seen_lane_sof = port.lane_sof === 1'b1;
+    seen_busy = port.busy === 1'b1;
+    seen_irq = port.irq === 1'b1;
+    if (port.rst_n !== 1'b1) last_low_cycle = cycle;
+    if (port.l1a_strobe === 1'b1) last_l1a_cycle = cycle;
+    if (eb_model_tp_fire(sb.model) >= 0 && port.tp_fire !== 1'(eb_model_tp_fire(sb.model)))
+      sb.error("tp_fire", $sformatf("%0d", eb_model_tp_fire(sb.model)), $sformatf("%b", port.tp_fire
+               ));
+    if (eb_model_irq(sb.model) >= 0 && port.irq !== 1'(eb_model_irq(sb.model)))
+      sb.error("irq, the OR of the enabled sticky flags", $sformatf("%0d", eb_model_irq(sb.model)),
+               $sformatf("%b", port.irq));
+    if (eb_model_busy_required(sb.model) && port.busy !== 1)
+      sb.error($sformatf(
+               "busy in reset or the first 128 crossings (crossing seq %0d)", eb_model_seq(sb.model)
+               ), "1", $sformatf("%b", port.busy));
+    eb_model_busy_seen(sb.model, port.busy === 1'b1 ? 1 : port.busy === 1'b0 ? 0 : -1);
     frames.sample();
-    axil.sample(cycle, !port.rst_n);
-    sink.sample(cycle, !port.rst_n);
-    if (!port.rst_n) sink.reset();
-    previous_rst_n = port.rst_n;
+    axil.sample(cycle, closed);
+    sink.sample(cycle, closed);
+    if (closed) sink.reset();
 
     // watchdog
     if (axil.completed != last_completed || sink.beat_count != last_beats ||
         (!axil.busy() && (eb_model_events_pending(
             sb.model
-        ) == 0 || sink.stalled || knobs.tready_per_cent == 0)) || !port.rst_n) begin
+        ) == 0 || sink.stalled || knobs.tready_per_cent == 0)) || closed) begin
       last_progress = cycle;
       last_completed = axil.completed;
       last_beats = sink.beat_count;
@@ -153,38 +178,39 @@ class eb_env;
   function void drive();
     int s;
     bit rst_n = 1;
+    bit open;
     if (reset_edges > 0) begin
       rst_n = 0;
       reset_edges--;
     end
+    if (!rst_n) closed_left = 3;
+    open = closed_left == 0;
+    if (closed_left > 0) closed_left--;
+
     // transfers in flight die with a reset; ones posted during it start after it
     if (!rst_n && port.rst_n) axil.abort();
     port.rst_n = rst_n;
-    if (!rst_n) begin
+
+    // the front end starts with the units, and only forced strobes reach closed ports
+    if (!open) begin
       fe.stop();
       bcr_since_reset = 0;
       port.lane_data  = '0;
-      void'(strobes.next(0));
-      port.bcr_strobe = 0;
-      port.ecr_strobe = 0;
-      port.l1a_strobe = 0;
-      port.tp_request = 0;
     end else begin
       fe.step();
       port.lane_data = fe.words();
-      s = strobes.next(1);
-      port.bcr_strobe = (s & STROBE_BCR) != 0;
-      port.ecr_strobe = (s & STROBE_ECR) != 0;
-      port.l1a_strobe = (s & STROBE_L1A) != 0;
-      port.tp_request = (s & STROBE_TP) != 0;
-      if (s & STROBE_BCR) begin
-        if (knobs.follow_bcr == 2 || (knobs.follow_bcr == 1 && !bcr_since_reset))
-          fe.realign_next = 1;
-        bcr_since_reset = 1;
-      end
+    end
+    s = strobes.next(open);
+    port.bcr_strobe = (s & STROBE_BCR) != 0;
+    port.ecr_strobe = (s & STROBE_ECR) != 0;
+    port.l1a_strobe = (s & STROBE_L1A) != 0;
+    port.tp_request = (s & STROBE_TP) != 0;
+    if (open && (s & STROBE_BCR)) begin
+      if (knobs.follow_bcr == 2 || (knobs.follow_bcr == 1 && !bcr_since_reset)) fe.realign_next = 1;
+      bcr_since_reset = 1;
     end
     axil.drive(rst_n);
-    sink.drive(rst_n);
+    sink.drive();
   endfunction
 
   // Test helpers

@@ -38,6 +38,7 @@ package eb_tb_pkg;
   import "DPI-C" function int eb_model_busy_required(chandle m);
   import "DPI-C" function int eb_model_irq(chandle m);
   import "DPI-C" function int eb_model_in_reset(chandle m);
+  import "DPI-C" function int eb_model_ports_closed(chandle m);
   import "DPI-C" function int eb_model_beat(
     chandle m,
     longint unsigned data,
@@ -176,5 +177,6 @@ package eb_tb_pkg;
   `include "eb_tb_targets.svh"
   `include "eb_tb_tests_status.svh"
   `include "eb_tb_tests_cover.svh"
+  `include "eb_tb_tests_reset.svh"
 
 endpackage

@@ -306,18 +306,35 @@ class eb_test_random extends eb_test_base;
     clear_channel_flags();
   endtask
 
-  // reset with an AXI access and an accept in the first cycle after it
-  task reset_in_traffic();
+  // Reset of the given length. With access, a write, a read and an accept are posted at once
+  // and wait for the first cycle after reset, two cycles after rst_n rises.
+  task reset_in_traffic(int length = 5, bit access = 1);
     eb_axil_txn w;
     eb_axil_txn r;
+    longint     first_open;
     knobs.axil_stagger = 0;
-    env.reset_edges = 5;
-    env.wait_cycles(3);
-    w = env.axil.post_write(REG_IRQ_ENABLE, 32'h7F);
-    r = env.axil.post_read(REG_ORBIT_LENGTH);
-    env.strobes.request(STROBE_L1A);
-    env.wait_cycles(3);
-    while (!w.done || !r.done) env.wait_cycles(1);
+    env.reset_edges = length;
+    env.wait_cycles(1);
+    first_open = env.cycle + length + 2;
+    if (access) begin
+      w = env.axil.post_write(REG_IRQ_ENABLE, 32'h7F);
+      r = env.axil.post_read(REG_ORBIT_LENGTH);
+      env.strobes.request(STROBE_L1A);
+    end
+    env.wait_cycles(length + 2);
+    if (access) begin
+      while (!w.done || !r.done) begin
+        env.wait_cycles(1);
+        check_stop();
+      end
+      if (env.last_l1a_cycle != first_open)
+        fail($sformatf("accept driven at %0d, the first cycle after reset is %0d",
+                       env.last_l1a_cycle, first_open));
+      if (w.aborted || r.aborted || w.aw_cycle < first_open || w.w_cycle < first_open ||
+          r.ar_cycle < first_open)
+        fail($sformatf("access posted in reset: aborted %0d %0d, AW at %0d, W at %0d, AR at %0d, ports open at %0d",
+                       w.aborted, r.aborted, w.aw_cycle, w.w_cycle, r.ar_cycle, first_open));
+    end
     knobs.axil_stagger = 1;
     program_globals();
     program_channels();
@@ -371,7 +388,8 @@ class eb_test_random extends eb_test_base;
   endtask
 endclass
 
-// Resets at random points of traffic, each followed by an access and an accept in its first cycle
+// Resets of one to five cycles at random points of traffic, alone or followed by an access and an
+// accept in the first cycle after them
 class eb_test_reset extends eb_test_random;
   function new(eb_env env);
     super.new(env);
@@ -385,11 +403,12 @@ class eb_test_reset extends eb_test_random;
     knobs.accepts_on = 1;
     knobs.accept_mean = 10;
     knobs.tready_per_cent = 70;
-    for (int i = 0; i < 3; i++) begin
-      run_crossings(crossings / 4 + $urandom_range(0, 40));
-      reset_in_traffic();
+    // alone and with accesses after it, of one to five cycles
+    for (int i = 0; i < 5; i++) begin
+      run_crossings(crossings / 6 + $urandom_range(0, 40));
+      reset_in_traffic(i == 0 ? 5 : i, i % 2 == 0);
     end
-    run_crossings(crossings / 4);
+    run_crossings(crossings / 6);
     knobs.accepts_on = 0;
     knobs.pulse_per_mille = 0;
     run_crossings(10);
@@ -1058,7 +1077,7 @@ class eb_test_reset_points extends eb_test_random;
       w = env.axil.post_write(channel_address(k, WORD_PEAK_THR), 32'(100 + k));
       r = env.axil.post_read(REG_VETO);
       env.wait_cycles(k);
-      reset_in_traffic();
+      reset_in_traffic(k + 1);
       accept();
       run_crossings(50);
     end
@@ -1164,6 +1183,7 @@ function automatic eb_test_base create_test(string name, eb_env env);
     "cycle_counts": return create_target_test(name, env);
     "overflow_fill", "overflow_alternate", "overflow_ecr_wrap", "overflow_commit", "overflow_limit": return create_overflow_test(name, env);
     "rate_meter": return create_status_test(name, env);
+    "reset_pulse": return create_reset_test(name, env);
     default: return create_cover_test(name, env);
   endcase
 endfunction

@@ -9,8 +9,9 @@ class eb_test_reset_cycles extends eb_test_base;
 
   // Holds an empty event at its first beat and a write and a read at their
   // responses, then resets so that the event has been open for age + 1 edges
-  // and the two accesses for age edges.
+  // and the two accesses for age edges. The reset lasts one to three cycles.
   task reset_at(int age);
+    int length = 1 + age % 3;
     eb_axil_txn write;
     eb_axil_txn read;
     env.sink.stalled = 1;
@@ -26,8 +27,8 @@ class eb_test_reset_cycles extends eb_test_base;
     env.wait_cycles(age);
     if (write.done || read.done || !env.sink.pending)
       fail($sformatf("a transfer ended before the reset after %0d cycles", age));
-    env.reset_edges = 3;
-    env.wait_cycles(4);
+    env.reset_edges = length;
+    env.wait_cycles(length + 3);
     if (!write.aborted || !read.aborted) fail("the reset did not abort the open accesses");
     env.sink.stalled = 0;
     knobs.bready_per_cent = 100;
