@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before any design work, against the requirements, by
 reviewers who had no part in it. A second review of the plan added cases 15 to
 18, and a review of the reworked overflow rule of the readout added cases 19 to
-30. Each row gives the failing case, its severity, the fix that is now in the
+30. Case R15 was added when the reset was given a register tree. Each row
+gives the failing case, its severity, the fix that is now in the
 specification, and the test or run that covers it. Every test named here is in the suite.
 
 .. list-table::
@@ -121,6 +122,18 @@ specification, and the test or run that covers it. Every test named here is in t
      - Shadow and active copies per slice beside their units, in flip-flops,
        reached over a configuration bus.
      - ``switch_all``
+   * - R15
+     - With a reset tree of three stages and ``rst_n`` low for one cycle, the
+       ports open while the units still run. A write taken in the next cycles
+       is acknowledged and then wiped, a pending BVALID or RVALID is cleared
+       and the master hangs, and an accept is queued and lost without an
+       event or a count. BVALID and RVALID stay high three cycles after
+       ``rst_n`` falls.
+     - high
+     - Every handshake is gated by the AND of ``rst_n`` and every stage of the
+       tree branch behind its port, so a port is closed from the first low
+       cycle until its units leave reset.
+     - ``reset_pulse``, ``reset_cycles``
    * - 15
      - With the run FIFO full, an accept enters the queue behind the newest run
        and the next overflow extends that run, so one event is duplicated and

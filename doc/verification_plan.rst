@@ -159,14 +159,25 @@ Test cases
        and SPY_DATA reads of sample rings frozen by ``COMMAND.spy``
      - all FN, FN-RS-01
    * - ``reset``
-     - resets at random points in traffic
+     - resets of one to five cycles at random points in traffic, alone or with
+       an AXI write, a read and an accept posted in reset that land in the first
+       cycle after it
      - FN-RS-01, FN-RO-04
    * - ``reset_points``
-     - reset asserted in each of the first 5 cycles of an AXI write, an AXI read
-       and an event on the stream; afterwards a write, a read and an event
-       complete normally (the register unit test does the same for the first 10
-       cycles of a write and a read)
+     - reset of ``k + 1`` cycles asserted in cycle ``k`` (0 to 4) of an AXI
+       write, an AXI read and an event on the stream; afterwards a write, a read
+       and an event complete normally (the register unit test does the same for
+       the first 10 cycles of a write and a read)
      - FN-RS-01
+   * - ``reset_pulse``
+     - one-cycle reset pulses with BVALID, RVALID and TVALID held, an accept
+       queued and ``irq`` high. The ports must stay closed for three cycles
+       while ``irq`` and the frame header in them follow the units, then the
+       lanes are zero up to ``T0(1)``, ``busy`` is high and ``irq`` low. A write
+       and a read posted right after the pulse complete once the ports open and
+       the write reads back. An accept in a closed cycle leaves no event, and
+       one in the first open cycle leaves exactly one (design review R15)
+     - FN-RS-01, IV-02
    * - ``flat_top``
      - a flat-topped pulse with two equal filter outputs peaks on the first
      - FN-ID-01
@@ -262,9 +273,9 @@ Test cases
      - the efficiency target runs (see below)
      - PF-03, PF-04
    * - ``reset_cycles``
-     - reset asserted in each of the first 20 cycles of an AXI write, an AXI
-       read and an event, with BREADY, RREADY and TREADY low; after each reset
-       a write and a read-back complete normally
+     - reset of one to three cycles asserted in each of the first 20 cycles of
+       an AXI write, an AXI read and an event, with BREADY, RREADY and TREADY
+       low; after each reset a write and a read-back complete normally
      - FN-RS-01
    * - ``readout_settings``
      - every window with and without zero suppression, pre-samples 0 to 6, and
@@ -313,6 +324,14 @@ The skew sweep with the collision assertion (R4) and the bunch-pattern cases
 (R3) run in the ``align`` and ``timing`` unit tests, and the top-level tests
 draw random skews. Arm and trigger in one write and the accept and test-pulse
 triggers of the spy are tested in the ``spy`` unit test only.
+
+On every edge of every top-level test the testbench checks the ports against
+the reset timing of the interface. AWREADY, WREADY, ARREADY, BVALID, RVALID and
+TVALID must be low while ``rst_n`` or a stage of the reset tree is low, and the
+lanes, ``busy``, ``irq`` and ``tp_fire`` are compared with the model, which
+runs the units on for two cycles after ``rst_n`` falls. Strobes that a test
+posts during a reset wait for the first open cycle, and a test can also force a
+strobe into a closed cycle, where it must be ignored.
 
 Status reads and busy
 ~~~~~~~~~~~~~~~~~~~~~
