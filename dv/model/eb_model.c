@@ -255,6 +255,7 @@ struct eb_model {
     int sof_out;
     int lanes_defined;
     int64_t lanes_free_until;
+    int64_t lanes_zero_until;
 
     /* readout */
     accept_t *accepts;
@@ -531,6 +532,7 @@ static void reset_state(eb_model *m) {
     m->frame_head = 0;
     m->frame_count = 0;
     m->lanes_free_until = 0;
+    m->lanes_zero_until = 0;
 
     free_accepts(m);
     m->next_run = 0;
@@ -1046,6 +1048,7 @@ static void update_outputs(eb_model *m) {
     m->lanes_defined = m->started;
     if (m->in_reset || !m->started) return;
     if (m->cycle < m->lanes_free_until) m->lanes_defined = 0;
+    if (m->cycle < m->lanes_zero_until) return;
     while (m->frame_count > 1) {
         frame_t *next = &m->frames[(m->frame_head + 1) % FRAME_RING];
         if (next->start > m->cycle) break;
@@ -1109,6 +1112,7 @@ void eb_model_cycle(eb_model *m, int rst_n, int strobes, const uint32_t *lanes) 
         uint16_t words[MAX_SLICES][FRAME_WORDS];
         not_valid_frame(m, words);
         for (int i = 1; i < 7; i++) schedule_frame(m, m->cycle + 15 * i, words);
+        m->lanes_zero_until = m->cycle + 15;
     } else if (m->force_zero) {
         m->force_zero = 0;
         m->phase = 0;
