@@ -967,7 +967,8 @@ once.
    * - 0x0000
      - ID
      - RO
-     - 31:16 0xEB50, 15:8 ``NUM_SLICES``, 7:0 0x01
+     - 31:16 0xEB50, 15:8 ``NUM_SLICES``, 7:4 major version (1), 3:0 minor
+       version (0)
    * - 0x0004
      - COMMIT
      - W, R

@@ -107,12 +107,17 @@ module eb_regs #(
   localparam CHANNELS = `EB_CHANNELS_PER_SLICE * NUM_SLICES;
   localparam integer BUSY_LEVEL_BEATS = 384 * NUM_SLICES;
   localparam [7:0] SLICE_COUNT = NUM_SLICES[7:0];
+
+  // release 1.0
+  localparam [3:0] VERSION_MAJOR = 4'd1;
+  localparam [3:0] VERSION_MINOR = 4'd0;
+
   localparam [15:0] BUSY_LEVEL_DEFAULT = BUSY_LEVEL_BEATS[15:0];
   localparam [4:0] BUSY_QUEUE_DEFAULT = 5'd12;
   localparam [7:0] SPY_POST_DEFAULT = 8'd16;
   localparam [`EB_ET_W-1:0] RATE_THRESHOLD_DEFAULT = 1;
   localparam [15:0] RATE_GATE_DEFAULT = 16'd1;
-  localparam [31:0] ID_VALUE = {16'hEB50, SLICE_COUNT, 8'h01};
+  localparam [31:0] ID_VALUE = {16'hEB50, SLICE_COUNT, VERSION_MAJOR, VERSION_MINOR};
   localparam CFG_READ_CYCLES = `EB_CFG_READ_LATENCY + 1;
 
   // global register words (address bits 6:2)

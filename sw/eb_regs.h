@@ -34,9 +34,12 @@
 #define EB_PLAYBACK_CONFIG                  0x0068u
 
 /* ID (RO) */
-#define EB_ID_VERSION_SHIFT                 0
-#define EB_ID_VERSION_MASK                  0x000000FFu
-#define EB_ID_VERSION_DEFAULT               0x01u
+#define EB_ID_MINOR_SHIFT                   0
+#define EB_ID_MINOR_MASK                    0x0000000Fu
+#define EB_ID_MINOR_DEFAULT                 0x0u
+#define EB_ID_MAJOR_SHIFT                   4
+#define EB_ID_MAJOR_MASK                    0x000000F0u
+#define EB_ID_MAJOR_DEFAULT                 0x1u
 #define EB_ID_SLICES_SHIFT                  8
 #define EB_ID_SLICES_MASK                   0x0000FF00u
 #define EB_ID_MARKER_SHIFT                  16
