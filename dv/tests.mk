@@ -80,6 +80,10 @@ $(foreach test,$(TOP_TESTS),$(call sim_test, $(test)_small, tb_small, +TEST=$(te
 $(foreach test,$(TOP_TESTS),$(call sim_test, $(test)_large, tb_large, +TEST=$(test) +SEED=2 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
 KNOWN_FAIL.pattern_read_holdoff_small := the register file takes the address of a bunch-pattern read in the hold-off and copy-back and holds the response instead
 KNOWN_FAIL.pattern_read_holdoff_large := the register file takes the address of a bunch-pattern read in the hold-off and copy-back and holds the response instead
+KNOWN_FAIL.reset_points_small := the register checker's master-side assertions (AWVALID, WVALID and ARVALID held) are disabled only by the unit's stage-2 reset, so a master that drops VALID with rst_n, as the interface requires, fails them
+KNOWN_FAIL.reset_points_large := the register checker's master-side assertions (AWVALID, WVALID and ARVALID held) are disabled only by the unit's stage-2 reset, so a master that drops VALID with rst_n, as the interface requires, fails them
+KNOWN_FAIL.reset_cycles_small := the register checker's master-side assertions (AWVALID, WVALID and ARVALID held) are disabled only by the unit's stage-2 reset, so a master that drops VALID with rst_n, as the interface requires, fails them
+KNOWN_FAIL.reset_cycles_large := the register checker's master-side assertions (AWVALID, WVALID and ARVALID held) are disabled only by the unit's stage-2 reset, so a master that drops VALID with rst_n, as the interface requires, fails them
 
 # busy against the BUSY_CONFIG level and queue rules, on the stimulus of the random and pedestal tests
 BUSY_TESTS := random pedestal

@@ -403,7 +403,6 @@ class eb_test_reset extends eb_test_random;
     knobs.accepts_on = 1;
     knobs.accept_mean = 10;
     knobs.tready_per_cent = 70;
-    // alone and with accesses after it, of one to five cycles
     for (int i = 0; i < 5; i++) begin
       run_crossings(crossings / 6 + $urandom_range(0, 40));
       reset_in_traffic(i == 0 ? 5 : i, i % 2 == 0);
