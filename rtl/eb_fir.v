@@ -39,6 +39,7 @@ module eb_fir #(
   localparam Y_W = `EB_Y_W;
   localparam PRODUCT_W = D_W + COEF_W;
   localparam PAIR_W = PRODUCT_W + 1;
+  localparam TRIPLE_W = PRODUCT_W + 2;
   localparam HISTORY_W = HISTORY * D_W;
   localparam [3:0] SLICE_ID = SLICE;
 
@@ -213,43 +214,41 @@ module eb_fir #(
     end
   endgenerate
 
-  // stage 4: pair sums
-  reg signed [PAIR_W-1:0] sum01_reg;
-  reg signed [PAIR_W-1:0] sum23_reg;
-  reg signed [PRODUCT_W-1:0] product4_reg;
+  // stage 4: a pair sum and a sum of three
+  reg signed [  PAIR_W-1:0] sum01_reg;
+  reg signed [TRIPLE_W-1:0] sum234_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sum01_reg    <= {PAIR_W{1'b0}};
-      sum23_reg    <= {PAIR_W{1'b0}};
-      product4_reg <= {PRODUCT_W{1'b0}};
+      sum01_reg  <= {PAIR_W{1'b0}};
+      sum234_reg <= {TRIPLE_W{1'b0}};
     end else begin
       sum01_reg <= $signed(
           {product[0][PRODUCT_W-1], product[0]}
       ) + $signed(
           {product[1][PRODUCT_W-1], product[1]}
       );
-      sum23_reg <= $signed(
-          {product[2][PRODUCT_W-1], product[2]}
+      sum234_reg <= $signed(
+          {{2{product[2][PRODUCT_W-1]}}, product[2]}
       ) + $signed(
-          {product[3][PRODUCT_W-1], product[3]}
+          {{2{product[3][PRODUCT_W-1]}}, product[3]}
+      ) + $signed(
+          {{2{product[4][PRODUCT_W-1]}}, product[4]}
       );
-      product4_reg <= product[4];
     end
   end
 
-  // stage 5: total over one carry-save level and one adder
+  // stage 5: total of two
+  // The fifth product joins in stage 4, where the sums are narrower, so that
+  // the total is a plain two-input add. Three inputs here missed the clock.
   reg signed [SUM_W-1:0] total_reg;
 
   wire signed [SUM_W-1:0] sum01_wide = {{(SUM_W - PAIR_W) {sum01_reg[PAIR_W-1]}}, sum01_reg};
-  wire signed [SUM_W-1:0] sum23_wide = {{(SUM_W - PAIR_W) {sum23_reg[PAIR_W-1]}}, sum23_reg};
-  wire signed [SUM_W-1:0] product4_wide = {
-    {(SUM_W - PRODUCT_W) {product4_reg[PRODUCT_W-1]}}, product4_reg
-  };
+  wire signed [SUM_W-1:0] sum234_wide = {{(SUM_W - TRIPLE_W) {sum234_reg[TRIPLE_W-1]}}, sum234_reg};
 
   always @(posedge clk) begin
     if (!rst_n) total_reg <= {SUM_W{1'b0}};
-    else total_reg <= sum01_wide + sum23_wide + product4_wide;
+    else total_reg <= sum01_wide + sum234_wide;
   end
 
   // stage 6: drop and clip
