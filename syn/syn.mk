@@ -41,7 +41,7 @@ SYNTH_UNIT_RUNS := $(filter-out $(TOP),$(RTL_MODULES))
 CHIP_UNITS := eb_sum eb_frame eb_readout eb_regs
 $(foreach unit,$(CHIP_UNITS),$(eval unit_params.$(unit) := $(build_params.small)))
 PNR_RUNS ?= eb_timing eb_tag_chain eb_align eb_ped eb_fir eb_peak eb_sat eb_decide eb_cal \
-  eb_slice eb_sum eb_frame eb_readout eb_regs
+  eb_slice eb_sum eb_frame eb_readout eb_regs eb_reset_tree
 
 # The reset run of the gates also takes the small build whole.
 GATE_RUNS := $(PNR_RUNS) $(if $(TOP_PRESENT),small)
