@@ -61,7 +61,14 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 # timing repair
-export SETUP_SLACK_MARGIN = 0
+# The age adder of the copy engine in eb_readout starts at a tag port and
+# carries hold buffers for its short bits. The detailed route cost that unit
+# about 40 ps of setup slack after the last repair, at global routing, so it
+# keeps 50 ps in hand there.
+setup_slack_margin.default := 0
+setup_slack_margin.eb_readout := 50
+export SETUP_SLACK_MARGIN = $(or $(setup_slack_margin.$(DESIGN_NAME)),$(setup_slack_margin.default))
+
 # The pipeline memory macros of eb_readout get their clock some 230 ps
 # before the copy engine registers that capture their read data.
 # With the margin of 5 ps, extraction after routing left one of those paths
