@@ -357,9 +357,9 @@ Implementation
 --------------
 
 ``make synth`` synthesizes both builds at the ASAP7 slow corner with the RAM
-macros as black boxes. The small build is also synthesized by ``make pnr`` for
-its gate-level reset run, which gives the figures of its row below. The large
-build's row is from ``make synth`` on the current RTL.
+macros as black boxes. Both rows below come from one ``make synth`` on the RTL
+with the reset tree. ``make pnr`` synthesizes the small build again for its
+gate-level reset run and gave the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -369,42 +369,57 @@ build's row is from ``make synth`` on the current RTL.
      - Area
      - Macros
      - Setup slack at 1,667 ps
-   * - large (``make synth``)
-     - 702,128 (207,890)
-     - 174,115 um²
+   * - large
+     - 724,323 (210,519)
+     - 175,842 um²
      - 8 fakeram7_256x256, 1 fakeram7_256x32, 176 fakeregfile_128x64
-     - -6 ps (missed, see the known issues), estimate of the layout by
+     - -1 ps (missed, see the known issues), estimate of the layout by
        synthesis
-   * - small (``make pnr``)
-     - 207,446 (65,032)
-     - 49,201 um²
+   * - small
+     - 218,595 (65,609)
+     - 50,011 um²
      - 2 fakeram7_256x256, 1 fakeram7_256x32, 44 fakeregfile_128x64
      - 1 ps (met), same estimate
 
-The worst paths of the large build run from ``rst_n`` to the output lanes,
-which are gated by the reset so that they are zero in every reset cycle. In the
-small build the configuration bus into the filter's read-back register and the
-same ``rst_n`` paths come within a few picoseconds of the clock.
+The worst path of the large build is the final adder of the filter in slice 6,
+from ``product4_reg`` to ``total_reg[26]``, which synthesis builds as a ripple
+chain of 24 full adders. It misses by 0.9 ps, and the same adder in slice 10
+meets by 0.9 ps. Next come the configuration bus into the shadow registers of
+the saturation threshold (5.4 ps) and the crossing counter into
+``s_axil_wready`` (11.6 ps). In the small build the worst path runs from the
+stage-2 reset register of the filter in slice 3, through its buffer tree
+(fan-outs of 98 and 156), into the filter's shadow coefficient registers, and
+meets by 1.0 ps.
+
+The paths from ``rst_n`` no longer limit either build. Its worst path in the
+estimate has 75.5 ps in the large build (to the test pulse logic of
+``eb_timing``, through the gated request) and 11.9 ps in the small build (to
+``s_axil_bvalid``). We also timed both netlists of ``make synth`` from the
+``rst_n`` port to every output. Only six outputs are reached (``s_axil_awready``,
+``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid`` and
+``m_axis_tvalid``), each through the AND gate of the port gate, and the port
+itself drives 24 pins in the large build and 14 in the small one. No path runs
+from ``rst_n`` to the output lanes or through the reset tree to any output.
 
 Layout
 ~~~~~~
 
 The small build is far past 40,000 cells, so ``make pnr`` lays it out unit by
-unit, every unit from ``syn/config.mk`` and ``syn/eb_top.sdc``. The slice units
-and ``eb_timing`` take their default parameters, and the chip-level units take
-those of the small build (``NUM_SLICES=4``). ``eb_slice`` is laid out whole,
-and its parts from ``eb_align`` to ``eb_cal`` also on their own. The spy and
-playback memories have no layout of their own.
+unit, every unit from ``syn/config.mk`` and ``syn/eb_top.sdc``. The slice units,
+``eb_timing`` and ``eb_reset_tree`` take their default parameters (for the
+reset tree that is 16 slices, as in the large build), and the other chip-level
+units take those of the small build (``NUM_SLICES=4``). ``eb_slice`` is laid
+out whole, and its parts from ``eb_align`` to ``eb_cal`` also on their own. The
+spy and playback memories have no layout of their own.
 
 In the table, cells and registers are those of synthesis, and the cell area is
 that of the routed design without the macros. The slacks are those of the
 routed design with extracted parasitics at the slow (WC) and fast (BC)
 corners. Equivalence is that of the routed netlist with the RTL, and reset is
 the gate-level reset run of the synthesized netlist. Every figure comes from
-one full run of ``make pnr`` on 20 December 2026, on the RTL with the run FIFO
-of 64 entries, which passed with all 14 layouts, 14 equivalence checks and 15
-reset runs. An earlier ``make pnr PNR_RUNS=eb_readout`` with the same settings
-gave the same row for ``eb_readout``.
+one full run of ``make pnr`` on 20 December 2026, on the RTL with the reset
+tree, which passed with all 15 layouts, 15 equivalence checks and 16 reset
+runs. It took 18 minutes on four cores, each layout between 39 s and 128 s.
 
 .. list-table::
    :header-rows: 1
@@ -419,10 +434,10 @@ gave the same row for ``eb_readout``.
      - Equivalence
      - Reset
    * - ``eb_timing``
-     - 3,406 (1,048)
-     - 975
-     - 305.5 / 31.4
-     - 412.1 / 8.6
+     - 3,421 (1,048)
+     - 970
+     - 259.3 / 34.2
+     - 390.8 / 9.7
      - 0
      - 0
      - pass
@@ -500,10 +515,10 @@ gave the same row for ``eb_readout``.
      - pass
      - pass
    * - ``eb_slice``
-     - 35,601 (10,881)
-     - 7,421
-     - 146.7 / 33.2
-     - 642.6 / 2.8
+     - 35,776 (10,921)
+     - 7,435
+     - 60.7 / 29.8
+     - 596.6 / 4.3
      - 0
      - 0
      - pass
@@ -518,28 +533,37 @@ gave the same row for ``eb_readout``.
      - pass
      - pass
    * - ``eb_frame``
-     - 4,875 (2,100)
-     - 1,057
-     - 235.1 / 36.3
-     - 383.0 / 3.3
+     - 4,953 (2,102)
+     - 1,058
+     - 653.2 / 36.0
+     - 875.8 / 2.3
      - 0
      - 0
      - pass
      - pass
    * - ``eb_readout``
-     - 37,882 (12,917)
-     - 22,621
-     - 4.7 / 15.8
-     - 278.1 / 14.0
+     - 37,857 (12,917)
+     - 22,730
+     - 117.6 / 28.8
+     - 646.5 / 14.3
      - 0
      - 0
      - pass
      - pass
    * - ``eb_regs``
-     - 8,337 (2,719)
-     - 1,417
-     - 286.4 / 48.2
-     - 401.8 / 10.7
+     - 8,301 (2,719)
+     - 1,422
+     - 334.2 / 43.0
+     - 433.1 / 7.6
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_reset_tree``
+     - 348 (173)
+     - 73
+     - 429.3 / 43.8
+     - 475.1 / 9.3
      - 0
      - 0
      - pass
@@ -548,16 +572,26 @@ gave the same row for ``eb_readout``.
 Every unit routes with no unrouted net and no DRC violation, meets setup and
 hold at both corners, is proved equal to its RTL and leaves reset with every
 control output known. The reset run of the small build as a whole passes as
-well. The worst slacks are 4.7 ps of setup at WC in ``eb_readout``, on the path
-from ``tag_0`` through the age adder of the copy engine, and 2.8 ps of hold at
-BC in ``eb_slice``.
+well. The worst slacks are 60.7 ps of setup at WC in ``eb_slice``, into
+``last_rising_reg`` of the peak finder, and 2.3 ps of hold at BC in
+``eb_frame``, into the payload registers of the tower lanes.
 
-In a first full run ``eb_readout`` missed hold at WC by 0.5 ps, on a path from a
-pipeline memory macro to the copy engine. The macros get their clock about
-230 ps before the copy engine registers do, and their read data then arrives
-just after the hold time. With the hold margin of repair raised from 5 to
-15 ps for this unit alone, the repair inserted 10,576 hold buffers, and the
-setup slack at WC fell from 51.4 to 4.7 ps.
+The hold margin of repair is 15 ps for ``eb_readout`` and 5 ps for every other
+unit. With 5 ps, an earlier layout of the readout missed hold at WC by 0.5 ps,
+on a path from a pipeline memory macro to the copy engine. The macros get
+their clock about 230 ps before the copy engine registers do, and their read
+data then arrives just after the hold time.
+
+The readout also keeps a setup margin of 50 ps in repair, where every other
+unit keeps none. In a first full ``make pnr`` on this RTL the readout missed
+setup at WC by 35.4 ps, on the path from ``tag_0`` through the age adder of the
+copy engine to ``age_reg[11]``, while every other check of the run passed.
+After global routing, where the last repair runs, the worst setup slack of the
+unit was 3.8 ps, and the parasitics of the detailed route took it to -35.4 ps.
+That path also carried 24 hold buffers behind the adder for its short bits,
+although it had 80 ps of hold slack at BC and 187 ps at WC in the routed
+design. With the margin the readout met setup at WC with 117.6 ps in the run
+of the table.
 
 Macros of the readout
 ~~~~~~~~~~~~~~~~~~~~~
@@ -672,15 +706,13 @@ Known issues
        the channel's own input word the latency is 95 to 115 cycles, fixed per
        channel, because the input phase and the payload position of a channel
        are both fixed by the interface.
-   * - Large build misses the clock in synthesis by 6 ps
-     - ``make synth`` of the large build (702,128 cells) gives -6 ps on the
-       paths from ``rst_n`` to ``m_tower_data``. The output lanes are gated by
-       ``rst_n`` itself so that they are zero in every reset cycle, and
-       ``rst_n`` also feeds the synchronous reset of about 208,000 registers,
-       so the gate sits behind a deep buffer tree. The run before the run FIFO
-       grew to 64 entries met with 0 ps. The fix belongs in the RTL (a reset
-       distribution that keeps the port off the register tree) and is not
-       made yet. The unit layout of ``eb_frame`` meets these paths with 235 ps.
+   * - Large build misses the clock in synthesis by 1 ps
+     - ``make synth`` of the large build (724,323 cells) gives -1 ps (-0.9 ps)
+       on the final adder of the filter in slice 6 (``product4_reg`` to
+       ``total_reg[26]``), which synthesis builds as a ripple chain of full
+       adders. The fix belongs in the RTL and is not made yet. The small build
+       meets with 1 ps, and the unit layout of ``eb_fir`` meets setup at WC
+       with 232.9 ps.
    * - Overflow limit
      - By the specification an accept is lost, with LOST_COUNT, STICKY bit 3
        and the accept-lost flag on the next event, when 64 overflow runs wait
@@ -710,9 +742,10 @@ Known issues
        and the mutants the last 6. Every mutant row still builds its own
        simulation.
    * - Thin layout margins
-     - ``eb_readout`` meets setup at WC with 4.7 ps after hold repair, and
-       ``eb_slice`` hold at BC with 2.8 ps, so an RTL change in either unit can
-       tip them.
+     - ``eb_frame`` meets hold at BC with 2.3 ps and ``eb_slice`` with 4.3 ps.
+       ``eb_readout`` meets setup at WC only with a setup margin of 50 ps in
+       repair and missed by 35.4 ps without it, so an RTL change in any of
+       these units can tip them.
    * - Coverage of the large build
      - ``make coverage`` takes the small build and the unit tests only, because
        the instrumented large-build testbench did not finish compiling in 32

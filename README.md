@@ -86,7 +86,7 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Readout throughput | no accept lost, busy under 1 % of crossings | small 2,597 of 2,597 accepts, busy 0 %; large 512 of 512, busy 0 % | `make test` (`throughput_small`, `throughput_large`) |
 | Efficiency, unsaturated | at least 99.5 % | 99.933 % (small), 99.935 % (large) | `make test` (`efficiency_unsat_*`) |
 | Efficiency, saturated | at least 99 % | 99.485 % (small), 99.470 % (large) | `make test` (`efficiency_sat_*`) |
-| Clock | 600 MHz at the ASAP7 slow corner | every unit of the top laid out, routed with no DRC violation and met at both corners; synthesis met on the small build (1 ps) and missed by 6 ps on the large build | `make pnr`, `make synth` |
+| Clock | 600 MHz at the ASAP7 slow corner | all 15 units of the top laid out, routed with no DRC violation and met at both corners (worst 60.7 ps setup at WC, 2.3 ps hold at BC), each proved equal to its RTL; synthesis met on the small build (1 ps) and missed by 1 ps on the large build | `make pnr`, `make synth` |
 | Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 42 of 42 cover points hit | `make coverage` |
 | Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved; the readout order without a bound in two halves that meet at the descriptor FIFO; 15 checks pass | `make formal` |
 | Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 60 rows in two draws: 49 killed, 9 proved equivalent, 2 waived | `make mutants` |
@@ -96,7 +96,7 @@ All figures are in `doc/results.rst`, with the test that measured each.
 The full list, with reasons, is in `doc/results.rst` (Known issues). In short:
 the latency is identical for every channel in crossings but not in cycles
 (95 to 115, fixed per channel); the large build misses the clock in synthesis
-by 6 ps on the paths from `rst_n` to the output lanes; an accept is lost, and
+by 1 ps on the final adder of the filter; an accept is lost, and
 counted, only past the specification's overflow limit of 64 waiting runs; the
 small-build busy runs (`random_busy_small`, `pedestal_busy_small`) never get to
 compare busy high; a bunch-pattern read in the commit hold-off holds its
