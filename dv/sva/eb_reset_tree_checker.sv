@@ -11,34 +11,36 @@ module eb_reset_tree_checker #(
     input logic                    ports_open
 );
 
-  // the stages hold unknown values until rst_n has passed both
-  int   cycles_seen = 0;
-  logic rst_n_1;
-  logic rst_n_2;
-
-  always_ff @(posedge clk) begin
-    if (cycles_seen < 2) cycles_seen <= cycles_seen + 1;
-    rst_n_1 <= rst_n;
-    rst_n_2 <= rst_n_1;
+  // The stages start unknown, so these properties keep no state of their own
+  // and look back only at cycles that have passed. The unit checkers start
+  // when the ports first open, which is safe only if rst_n is low at the
+  // first clock edge.
+  initial begin
+    @(posedge clk);
+    a_reset_from_start :
+    assert ($sampled(!rst_n))
+    else $error("eb_reset_tree: rst_n is not low at the first clock edge");
   end
 
-  wire any_low = !rst_n || !rst_n_1 || !first_stage1 || !(&stage2);
-
   a_stage1_delay :
-  assert property (@(posedge clk) disable iff (cycles_seen < 1) first_stage1 == rst_n_1)
+  assert property (@(posedge clk) 1'b1 |=> first_stage1 == $past(rst_n))
   else $error("eb_reset_tree: stage 1 is not rst_n of the cycle before");
 
   a_stage2_delay :
-  assert property (@(posedge clk) disable iff (cycles_seen < 2) stage2 == {STAGE2_COUNT{rst_n_2}})
+  assert property (@(posedge clk) 1'b1 |=> ##1 stage2 == {STAGE2_COUNT{$past(rst_n, 2)}})
   else $error("eb_reset_tree: a stage-2 register is not rst_n of two cycles before");
 
+  // closed while rst_n or a stage is low
   a_closed_in_reset :
-  assert property (@(posedge clk) disable iff (cycles_seen < 2) any_low |-> !ports_open)
+  assert property (@(posedge clk) !rst_n || !first_stage1 || !(&stage2) |-> !ports_open)
   else $error("eb_reset_tree: ports open while rst_n or a stage is low");
 
+  a_closed_two_more :
+  assert property (@(posedge clk) !rst_n |=> !ports_open ##1 !ports_open)
+  else $error("eb_reset_tree: ports open within two cycles of rst_n low");
+
   a_open_after_reset :
-  assert property (@(posedge clk) disable iff (cycles_seen < 2)
-      (rst_n && rst_n_1 && rst_n_2) |-> ports_open)
+  assert property (@(posedge clk) rst_n ##1 rst_n ##1 rst_n |-> ports_open)
   else $error("eb_reset_tree: ports closed with rst_n high for three cycles");
 
 endmodule
