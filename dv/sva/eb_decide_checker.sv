@@ -1,9 +1,15 @@
 // Final-veto invariant of eb_decide: one identification per channel and window
 `include "eb_defs.vh"
 
+// port gate of the chip, absent in a unit testbench
+`ifndef EB_SVA_PORTS_OPEN
+`define EB_SVA_PORTS_OPEN 1'b1
+`endif
+
 module eb_decide_checker (
     input logic                  clk,
     input logic                  unit_rst_n,
+    input logic                  ports_open,
     // only the phase, commit and valid fields of the tag are used
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [ `EB_TAG_W-1:0] tag_76,
@@ -13,13 +19,22 @@ module eb_decide_checker (
     input logic                  dec_mid
 );
 
-  // nothing is checked before the unit's first reset
-  logic reset_seen = 1'b0;
+  // Checks start once the reset has reached the unit. In the chip the ports
+  // stay closed until rst_n has passed the tree, whatever the start state,
+  // and a unit testbench resets the unit from its first cycle.
+  logic reset_seen;
   logic rst_n;
 
   always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen;
+  assign rst_n = unit_rst_n && ports_open && reset_seen;
+
+  // A disable condition is read with current values, and the reset register
+  // has already taken its next value when a property is evaluated, so the
+  // sampled value is used. The formatter would break the line apart.
+  // verilog_format: off
+  default disable iff ($sampled(!rst_n));
+  // verilog_format: on
 
   localparam int CHANNELS = `EB_CHANNELS_PER_SLICE;
   localparam int GAP_MAX = 31;
@@ -98,7 +113,7 @@ module eb_decide_checker (
 
   // invariants
   a_one_id_per_window :
-  assert property (@(posedge clk) disable iff (!rst_n) (output_valid && dec_id) |-> (channel_gap > channel_window))
+  assert property (@(posedge clk) (output_valid && dec_id) |-> (channel_gap > channel_window))
   else
     $error(
         "eb_decide: channel %0d identified %0d crossings after its last id, veto window %0d",
@@ -108,23 +123,23 @@ module eb_decide_checker (
     );
 
   a_no_id_when_masked :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_id |-> !dec_mid)
+  assert property (@(posedge clk) dec_id |-> !dec_mid)
   else $error("eb_decide: id on a masked crossing of channel %0d", output_channel);
 
   a_no_id_before_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_id |-> output_valid)
+  assert property (@(posedge clk) dec_id |-> output_valid)
   else $error("eb_decide: id on a crossing from before reset");
 
   // an id exactly at the end of a window
   c_id_at_window_end :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      output_valid && dec_id && channel_gap == channel_window + 1);
+  cover property (@(posedge clk) output_valid && dec_id && channel_gap == channel_window + 1);
 
 endmodule
 
 bind eb_decide eb_decide_checker u_decide_checker (
     .clk       (clk),
     .unit_rst_n(rst_n),
+    .ports_open(`EB_SVA_PORTS_OPEN),
     .tag_76    (tag_76),
     .veto      (veto),
     .dec_id    (dec_id),

@@ -1,9 +1,15 @@
 // Assertions on the ports of eb_fir
 `include "eb_defs.vh"
 
+// port gate of the chip, absent in a unit testbench
+`ifndef EB_SVA_PORTS_OPEN
+`define EB_SVA_PORTS_OPEN 1'b1
+`endif
+
 module eb_fir_checker (
     input logic                 clk,
     input logic                 unit_rst_n,
+    input logic                 ports_open,
     // the checker looks at the phase and valid fields only
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [`EB_TAG_W-1:0] tag_24,
@@ -14,18 +20,26 @@ module eb_fir_checker (
     input logic                 fir_m5
 );
 
-  // nothing is checked before the unit's first reset
-  logic reset_seen = 1'b0;
+  // Checks start once the reset has reached the unit. In the chip the ports
+  // stay closed until rst_n has passed the tree, whatever the start state,
+  // and a unit testbench resets the unit from its first cycle.
+  logic reset_seen;
   logic rst_n;
 
   always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen;
+  assign rst_n = unit_rst_n && ports_open && reset_seen;
+
+  // A disable condition is read with current values, and the reset register
+  // has already taken its next value when a property is evaluated, so the
+  // sampled value is used. The formatter would break the line apart.
+  // verilog_format: off
+  default disable iff ($sampled(!rst_n));
+  // verilog_format: on
 
   // the tag chain only ever shows phases 0 to 14 in a valid tag
   a_phase_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tag_24[`EB_TAG_VALID] |-> (tag_24[`EB_TAG_PHASE] < `EB_PHASES))
+  assert property (@(posedge clk) tag_24[`EB_TAG_VALID] |-> (tag_24[`EB_TAG_PHASE] < `EB_PHASES))
   else $error("eb_fir: valid tag with phase %0d", tag_24[`EB_TAG_PHASE]);
 
   // Phases follow each other, except that the first BCR after reset may
@@ -42,17 +56,17 @@ module eb_fir_checker (
       (phase_previous == `EB_PHASES - 1) ? '0 : phase_previous + 1'b1;
 
   a_phase_steps :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
     (tag_24[`EB_TAG_VALID] && valid_previous) |->
       (tag_24[`EB_TAG_PHASE] == phase_following || tag_24[`EB_TAG_PHASE] == '0))
   else $error("eb_fir: phase %0d after %0d", tag_24[`EB_TAG_PHASE], phase_previous);
 
   a_rdata_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(cfg_read) |-> (cfg_rdata == 32'd0))
+  assert property (@(posedge clk) !$past(cfg_read) |-> (cfg_rdata == 32'd0))
   else $error("eb_fir: read data %08h without a read", cfg_rdata);
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({fir_y, fir_m5, cfg_rdata}))
+  assert property (@(posedge clk) !$isunknown({fir_y, fir_m5, cfg_rdata}))
   else $error("eb_fir: unknown output");
 
 endmodule
@@ -60,6 +74,7 @@ endmodule
 bind eb_fir eb_fir_checker u_fir_checker (
     .clk       (clk),
     .unit_rst_n(rst_n),
+    .ports_open(`EB_SVA_PORTS_OPEN),
     .tag_24    (tag_24),
     .cfg_read  (cfg_read),
     .cfg_rdata (cfg_rdata),

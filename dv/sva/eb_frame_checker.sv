@@ -1,4 +1,10 @@
 // Assertions on eb_frame: frame content belongs to the crossing in its header
+
+// port gate of the chip, absent in a unit testbench
+`ifndef EB_SVA_PORTS_OPEN
+`define EB_SVA_PORTS_OPEN 1'b1
+`endif
+
 // the tags are read in part
 /* verilator lint_off UNUSEDSIGNAL */
 module eb_frame_checker #(
@@ -6,6 +12,7 @@ module eb_frame_checker #(
 ) (
     input logic                                                     clk,
     input logic                                                     unit_rst_n,
+    input logic                                                     ports_open,
     input logic [                                    `EB_TAG_W-1:0] tag_79,
     input logic [                                    `EB_TAG_W-1:0] tag_105,
     input logic [                          NUM_SLICES*`EB_ET_W-1:0] tower_et,
@@ -21,13 +28,22 @@ module eb_frame_checker #(
     input logic [   NUM_SLICES*`EB_CHANNELS_PER_SLICE*`EB_ET_W-1:0] frame_towers
 );
 
-  // nothing is checked before the unit's first reset
-  logic reset_seen = 1'b0;
+  // Checks start once the reset has reached the unit. In the chip the ports
+  // stay closed until rst_n has passed the tree, whatever the start state,
+  // and a unit testbench resets the unit from its first cycle.
+  logic reset_seen;
   logic rst_n;
 
   always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen;
+  assign rst_n = unit_rst_n && ports_open && reset_seen;
+
+  // A disable condition is read with current values, and the reset register
+  // has already taken its next value when a property is evaluated, so the
+  // sampled value is used. The formatter would break the line apart.
+  // verilog_format: off
+  default disable iff ($sampled(!rst_n));
+  // verilog_format: on
 
   localparam int ET_W = `EB_ET_W;
   localparam int JET_W = `EB_JET_W;
@@ -105,22 +121,21 @@ module eb_frame_checker #(
   end
 
   a_bank_holds_header_crossing :
-  assert property (@(posedge clk) disable iff (!rst_n) (frame_start && frame_valid) |-> bank_crossing_ok)
+  assert property (@(posedge clk) (frame_start && frame_valid) |-> bank_crossing_ok)
   else $error("eb_frame: bank read for crossing index %0d holds other crossings", frame_index);
 
   a_bank_content :
-  assert property (@(posedge clk) disable iff (!rst_n) (frame_start && frame_valid) |-> bank_content_ok)
+  assert property (@(posedge clk) (frame_start && frame_valid) |-> bank_content_ok)
   else
     $error("eb_frame: bank of crossing index %0d differs from the ETs that arrived", frame_index);
 
   a_sums_of_header_crossing :
-  assert property (@(posedge clk) disable iff (!rst_n) (frame_start && frame_valid) |-> sums_ok)
+  assert property (@(posedge clk) (frame_start && frame_valid) |-> sums_ok)
   else $error("eb_frame: jet elements or total are not those of crossing index %0d", frame_index);
 
   // fixed latency: a valid frame starts at offset 105 of its crossing
   a_valid_header_at_phase_0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (frame_start && frame_valid) |-> (tag_105[`EB_TAG_PHASE] == 0));
+  assert property (@(posedge clk) (frame_start && frame_valid) |-> (tag_105[`EB_TAG_PHASE] == 0));
 
   // every lane carries the same header
   wire [`EB_LANE_W-1:0] header_0 = m_tower_data[`EB_LANE_W-1:0];
@@ -137,26 +152,28 @@ module eb_frame_checker #(
   end
 
   a_same_header_on_every_lane :
-  assert property (@(posedge clk) disable iff (!rst_n) m_lane_sof |-> lanes_same);
+  assert property (@(posedge clk) m_lane_sof |-> lanes_same);
 
   a_header_crossing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       m_lane_sof |-> (header_0[`EB_HEADER_CROSSING] == tag_105[`EB_TAG_CROSSING] &&
                       header_0[`EB_HEADER_NOT_VALID] == !frame_valid));
 
   // lanes are zero from the cycle after a reset until the first header
-  logic after_reset = 1'b0;
-  logic quiet = 1'b0;
+  logic quiet;
 
   always_ff @(posedge clk) begin
-    after_reset <= !unit_rst_n;
     if (!unit_rst_n) quiet <= 1'b1;
     else if (m_lane_sof) quiet <= 1'b0;
   end
 
   a_zero_after_reset :
+  assert property (@(posedge clk) disable iff (1'b0)
+      !unit_rst_n |=> (m_tower_data == '0 && m_jet_data == '0 && !m_lane_sof));
+
+  a_zero_until_header :
   assert property (@(posedge clk)
-      (after_reset || (quiet && !m_lane_sof)) |-> (m_tower_data == '0 && m_jet_data == '0 && !m_lane_sof));
+      (quiet && !m_lane_sof) |-> (m_tower_data == '0 && m_jet_data == '0));
 
   // Once synchronized the phase never moves, so headers are 15 cycles apart,
   // and a frame that is not valid carries a zero payload. The tag of the
@@ -177,12 +194,12 @@ module eb_frame_checker #(
   end
 
   a_header_period :
-  assert property (@(posedge clk) disable iff (!rst_n) (tag_105[`EB_TAG_SYNC] && $past(
+  assert property (@(posedge clk) (tag_105[`EB_TAG_SYNC] && $past(
       tag_105[`EB_TAG_SYNC]
   ) && word_count != 0) |-> (m_lane_sof == (word_count == PHASES)));
 
   a_invalid_payload_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       (frame_invalid && !m_lane_sof && word_count >= 1 && word_count <= `EB_PAYLOAD_WORDS) |->
       (m_tower_data == '0 && m_jet_data == '0));
 
@@ -194,6 +211,7 @@ bind eb_frame eb_frame_checker #(
 ) u_frame_checker (
     .clk           (clk),
     .unit_rst_n    (rst_n),
+    .ports_open    (`EB_SVA_PORTS_OPEN),
     .tag_79        (tag_79),
     .tag_105       (tag_105),
     .tower_et      (tower_et),

@@ -1,6 +1,11 @@
 // Invariants IV-01 to IV-03, the same properties as the formal harnesses in formal/
 `include "eb_defs.vh"
 
+// port gate of the chip, absent in a unit testbench
+`ifndef EB_SVA_PORTS_OPEN
+`define EB_SVA_PORTS_OPEN 1'b1
+`endif
+
 // one file holds the checkers of all three invariants
 /* verilator lint_off DECLFILENAME */
 
@@ -8,6 +13,7 @@
 module eb_iv_decide_checker (
     input logic                  clk,
     input logic                  unit_rst_n,
+    input logic                  ports_open,
     // only the phase, commit and valid fields of the tag are used
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [ `EB_TAG_W-1:0] tag_76,
@@ -17,13 +23,22 @@ module eb_iv_decide_checker (
     input logic                  dec_mid
 );
 
-  // nothing is checked before the unit's first reset
-  logic reset_seen = 1'b0;
+  // Checks start once the reset has reached the unit. In the chip the ports
+  // stay closed until rst_n has passed the tree, whatever the start state,
+  // and a unit testbench resets the unit from its first cycle.
+  logic reset_seen;
   logic rst_n;
 
   always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen;
+  assign rst_n = unit_rst_n && ports_open && reset_seen;
+
+  // A disable condition is read with current values, and the reset register
+  // has already taken its next value when a property is evaluated, so the
+  // sampled value is used. The formatter would break the line apart.
+  // verilog_format: off
+  default disable iff ($sampled(!rst_n));
+  // verilog_format: on
 
   localparam int CHANNELS = `EB_CHANNELS_PER_SLICE;
   localparam logic [4:0] NEVER = 5'd16;
@@ -102,8 +117,7 @@ module eb_iv_decide_checker (
   end
 
   a_iv01_one_id_per_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (output_valid && dec_id) |-> channel_since >= 5'(channel_window))
+  assert property (@(posedge clk) (output_valid && dec_id) |-> channel_since >= 5'(channel_window))
   else
     $error(
         "IV-01: channel %0d identified %0d crossings after its last id, veto %0d",
@@ -113,15 +127,15 @@ module eb_iv_decide_checker (
     );
 
   a_iv01_no_id_when_masked :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_id |-> !dec_mid)
+  assert property (@(posedge clk) dec_id |-> !dec_mid)
   else $error("IV-01: id on a masked crossing of channel %0d", output_channel);
 
   a_iv01_no_id_before_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_id |-> output_valid)
+  assert property (@(posedge clk) dec_id |-> output_valid)
   else $error("IV-01: id on a crossing from before reset");
 
   a_iv01_phase_range :
-  assert property (@(posedge clk) disable iff (!rst_n) output_valid |-> channel_in_range);
+  assert property (@(posedge clk) output_valid |-> channel_in_range);
 
 endmodule
 
@@ -133,6 +147,7 @@ module eb_iv_queue_checker #(
 ) (
     input logic                       clk,
     input logic                       unit_rst_n,
+    input logic                       ports_open,
     input logic                       acc_valid_reg,
     input logic [    `EB_EVENT_W-1:0] acc_event_reg,
     input logic [`EB_ECR_COUNT_W-1:0] acc_ecr_reg,
@@ -154,13 +169,17 @@ module eb_iv_queue_checker #(
     input logic [                7:0] order_count
 );
 
-  // nothing is checked before the unit's first reset
-  logic reset_seen = 1'b0;
+  // checks start once the reset has reached the unit
+  logic reset_seen;
   logic rst_n;
 
   always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen;
+  assign rst_n = unit_rst_n && ports_open && reset_seen;
+
+  // verilog_format: off
+  default disable iff ($sampled(!rst_n));
+  // verilog_format: on
 
   typedef struct packed {
     logic [`EB_ECR_COUNT_W-1:0] ecr;
@@ -212,7 +231,7 @@ module eb_iv_queue_checker #(
   end
 
   a_iv02_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !order_error)
+  assert property (@(posedge clk) !order_error)
   else
     $error(
         "IV-02: event %0d/%0d left, accept %0d/%0d expected",
@@ -223,55 +242,55 @@ module eb_iv_queue_checker #(
     );
 
   a_iv02_no_phantom_or_duplicate :
-  assert property (@(posedge clk) disable iff (!rst_n) (queue_pop || run_pop) |-> int'(emitted) <= in_flight)
+  assert property (@(posedge clk) (queue_pop || run_pop) |-> int'(emitted) <= in_flight)
   else $error("IV-02: %0d events left with %0d accepts waiting", emitted, in_flight);
 
   a_iv02_none_left_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) !item_valid |-> in_flight == 0)
+  assert property (@(posedge clk) !item_valid |-> in_flight == 0)
   else $error("IV-02: queue empty with %0d accepts not sent", in_flight);
 
   a_iv02_run_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) run_pop |-> run_count != '0);
+  assert property (@(posedge clk) run_pop |-> run_count != '0);
 
   // the consumer takes the head item, of its own kind
   a_pop_head_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       (queue_pop |-> (item_valid && !item_is_run)) and (run_pop |-> (item_valid && item_is_run)));
 
   // bounds
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count) <= QUEUE_DEPTH);
+  assert property (@(posedge clk) int'(queue_count) <= QUEUE_DEPTH);
 
   a_run_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(run_fill) <= RUN_DEPTH);
+  assert property (@(posedge clk) int'(run_fill) <= RUN_DEPTH);
 
   a_order_count :
-  assert property (@(posedge clk) disable iff (!rst_n) order_count == queue_count + run_fill);
+  assert property (@(posedge clk) order_count == queue_count + run_fill);
 
   a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) admit_queue |-> int'(queue_count) < QUEUE_DEPTH);
+  assert property (@(posedge clk) admit_queue |-> int'(queue_count) < QUEUE_DEPTH);
 
   a_run_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) admit_new_run |-> int'(run_fill) < RUN_DEPTH);
+  assert property (@(posedge clk) admit_new_run |-> int'(run_fill) < RUN_DEPTH);
 
   a_queue_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) (item_valid && !item_is_run) |-> queue_count != '0);
+  assert property (@(posedge clk) (item_valid && !item_is_run) |-> queue_count != '0);
 
   a_run_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) (item_valid && item_is_run) |-> run_fill != '0);
+  assert property (@(posedge clk) (item_valid && item_is_run) |-> run_fill != '0);
 
   // admission by the rules of the specification
   a_one_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) $onehot0(
       {admit_queue, admit_extend, admit_new_run, admit_lost}
   ) && ((admitted || admit_lost) == acc_valid_reg));
 
   a_queued_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       admit_queue == (acc_valid_reg && int'(queue_count) < QUEUE_DEPTH && int'(run_fill) < RUN_DEPTH));
 
   a_lost_only_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) admit_lost |-> int'(run_fill) == RUN_DEPTH);
+  assert property (@(posedge clk) admit_lost |-> int'(run_fill) == RUN_DEPTH);
 
 endmodule
 
@@ -282,6 +301,7 @@ module eb_iv_frame_checker #(
 ) (
     input logic                                 clk,
     input logic                                 unit_rst_n,
+    input logic                                 ports_open,
     input logic [              `EB_PHASE_W-1:0] phase_next,
     // tags are read in part
     /* verilator lint_off UNUSEDSIGNAL */
@@ -294,13 +314,17 @@ module eb_iv_frame_checker #(
     input logic                                 m_lane_sof
 );
 
-  // nothing is checked before the unit's first reset
-  logic reset_seen = 1'b0;
+  // checks start once the reset has reached the unit
+  logic reset_seen;
   logic rst_n;
 
   always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen;
+  assign rst_n = unit_rst_n && ports_open && reset_seen;
+
+  // verilog_format: off
+  default disable iff ($sampled(!rst_n));
+  // verilog_format: on
 
   localparam int PHASES = `EB_PHASES;
   localparam int CHANNELS = NUM_SLICES * PHASES;
@@ -383,7 +407,7 @@ module eb_iv_frame_checker #(
 
   // The phase of the cycle is the one announced a cycle earlier. The first
   // cycle after reset is phase 0 but sends no header.
-  logic after_reset = 1'b0;
+  logic after_reset;
   logic [`EB_PHASE_W-1:0] phase_announced;
 
   always_ff @(posedge clk) begin
@@ -433,26 +457,26 @@ module eb_iv_frame_checker #(
   end
 
   a_iv03_bank_of_header_crossing :
-  assert property (@(posedge clk) disable iff (!rst_n) (header && frame_valid) |-> bank_of_header_crossing)
+  assert property (@(posedge clk) (header && frame_valid) |-> bank_of_header_crossing)
   else
     $error(
         "IV-03: bank %0d read for crossing index %0d holds other crossings", frame_bank, frame_index
     );
 
   a_iv03_flags_of_header_crossing :
-  assert property (@(posedge clk) disable iff (!rst_n) (header && frame_valid) |-> flags_of_header_crossing)
+  assert property (@(posedge clk) (header && frame_valid) |-> flags_of_header_crossing)
   else
     $error(
         "IV-03: lane flags of bank %0d are not those of crossing index %0d", frame_bank, frame_index
     );
 
   a_iv03_header_crossing_of_data :
-  assert property (@(posedge clk) disable iff (!rst_n) (header && frame_valid) |-> header_crossing_of_data)
+  assert property (@(posedge clk) (header && frame_valid) |-> header_crossing_of_data)
   else
     $error("IV-03: header crossing differs from the crossing of the data in bank %0d", frame_bank);
 
   a_iv03_header_sof :
-  assert property (@(posedge clk) disable iff (!rst_n) m_lane_sof == header);
+  assert property (@(posedge clk) m_lane_sof == header);
 
   // the payload words carry what the bank held at the header
   logic [PAYLOAD_BITS-1:0] payload[TOWER_LANES];
@@ -482,13 +506,13 @@ module eb_iv_frame_checker #(
   end
 
   a_iv03_payload_of_header_crossing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       (sending && word >= 4'd1 && int'(word) <= `EB_PAYLOAD_WORDS) |-> payload_ok)
   else $error("IV-03: payload word %0d differs from the bank read at its header", word);
 
   // exclusive ownership: a valid gather never writes the bank being framed
   a_iv03_bank_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       (header && frame_valid && gather_good) |-> gather_bank != frame_bank)
   else $error("IV-03: bank %0d gathered while its frame is loaded", frame_bank);
 
@@ -497,6 +521,7 @@ endmodule
 bind eb_decide eb_iv_decide_checker u_iv_decide_checker (
     .clk       (clk),
     .unit_rst_n(rst_n),
+    .ports_open(`EB_SVA_PORTS_OPEN),
     .tag_76    (tag_76),
     .veto      (veto),
     .dec_id    (dec_id),
@@ -509,6 +534,7 @@ bind eb_accept_queue eb_iv_queue_checker #(
 ) u_iv_queue_checker (
     .clk          (clk),
     .unit_rst_n   (rst_n),
+    .ports_open   (`EB_SVA_PORTS_OPEN),
     .acc_valid_reg(acc_valid_reg),
     .acc_event_reg(acc_event_reg),
     .acc_ecr_reg  (acc_ecr_reg),
@@ -535,6 +561,7 @@ bind eb_frame eb_iv_frame_checker #(
 ) u_iv_frame_checker (
     .clk         (clk),
     .unit_rst_n  (rst_n),
+    .ports_open  (`EB_SVA_PORTS_OPEN),
     .phase_next  (phase_next),
     .tag_79      (tag_79),
     .tag_105     (tag_105),

@@ -1,4 +1,10 @@
 // Assertions on eb_readout: stream handshake, FIFO bounds and event order
+
+// port gate of the chip, absent in a unit testbench
+`ifndef EB_SVA_PORTS_OPEN
+`define EB_SVA_PORTS_OPEN 1'b1
+`endif
+
 module eb_readout_checker #(
     parameter int QUEUE_DEPTH  = 16,
     parameter int RUN_DEPTH    = 4,
@@ -7,6 +13,7 @@ module eb_readout_checker #(
 ) (
     input logic clk,
     input logic unit_rst_n,
+    input logic ports_open,
 
     input logic [63:0] m_axis_tdata,
     input logic        m_axis_tvalid,
@@ -36,22 +43,30 @@ module eb_readout_checker #(
     input logic        rd_grant
 );
 
-  // nothing is checked before the unit's first reset
-  logic reset_seen = 1'b0;
+  // Checks start once the reset has reached the unit. In the chip the ports
+  // stay closed until rst_n has passed the tree, whatever the start state,
+  // and a unit testbench resets the unit from its first cycle.
+  logic reset_seen;
   logic rst_n;
 
   always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen;
+  assign rst_n = unit_rst_n && ports_open && reset_seen;
+
+  // A disable condition is read with current values, and the reset register
+  // has already taken its next value when a property is evaluated, so the
+  // sampled value is used. The formatter would break the line apart.
+  // verilog_format: off
+  default disable iff ($sampled(!rst_n));
+  // verilog_format: on
 
   // stream handshake
   a_tvalid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (m_axis_tvalid && !m_axis_tready) |=> m_axis_tvalid)
+  assert property (@(posedge clk) (m_axis_tvalid && !m_axis_tready) |=> m_axis_tvalid)
   else $error("eb_readout: TVALID dropped without TREADY");
 
   a_tdata_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (m_axis_tvalid && !m_axis_tready) |=> ($stable(
+  assert property (@(posedge clk) (m_axis_tvalid && !m_axis_tready) |=> ($stable(
       m_axis_tdata
   ) && $stable(
       m_axis_tlast
@@ -59,33 +74,29 @@ module eb_readout_checker #(
   else $error("eb_readout: TDATA or TLAST changed while waiting for TREADY");
 
   // the unit shows its reset state from the cycle after a reset cycle
-  logic after_reset = 1'b0;
-
-  always_ff @(posedge clk) after_reset <= !unit_rst_n;
-
   a_reset_outputs :
-  assert property (@(posedge clk) after_reset |-> (!m_axis_tvalid && busy))
+  assert property (@(posedge clk) disable iff (1'b0) !unit_rst_n |=> (!m_axis_tvalid && busy))
   else $error("eb_readout: TVALID high or busy low after reset");
 
   // queue, run FIFO and order FIFO bounds
   a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) admit_queue |-> (int'(queue_count) < QUEUE_DEPTH))
+  assert property (@(posedge clk) admit_queue |-> (int'(queue_count) < QUEUE_DEPTH))
   else $error("eb_readout: accept queue written while full");
 
   a_queue_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> (queue_count != 0))
+  assert property (@(posedge clk) queue_pop |-> (queue_count != 0))
   else $error("eb_readout: accept queue read while empty");
 
   a_run_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) admit_new_run |-> (int'(run_fill) < RUN_DEPTH))
+  assert property (@(posedge clk) admit_new_run |-> (int'(run_fill) < RUN_DEPTH))
   else $error("eb_readout: run FIFO written while full");
 
   a_run_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) run_pop |-> (run_fill != 0))
+  assert property (@(posedge clk) run_pop |-> (run_fill != 0))
   else $error("eb_readout: run FIFO read while empty");
 
   a_order_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) order_count == queue_count + run_fill)
+  assert property (@(posedge clk) order_count == queue_count + run_fill)
   else
     $error(
         "eb_readout: order FIFO holds %0d items, queue and runs %0d",
@@ -94,34 +105,32 @@ module eb_readout_checker #(
     );
 
   a_one_admission :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {admit_queue, admit_extend, admit_new_run, admit_lost}
-  ))
+  assert property (@(posedge clk) $onehot0({admit_queue, admit_extend, admit_new_run, admit_lost}))
   else $error("eb_readout: accept admitted twice");
 
   a_one_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) !(queue_pop && run_pop))
+  assert property (@(posedge clk) !(queue_pop && run_pop))
   else $error("eb_readout: queue and run popped together");
 
   // descriptors and derandomizer space
   a_desc_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) (desc_push && !desc_pop) |-> (int'(desc_fill) < DESC_DEPTH))
+  assert property (@(posedge clk) (desc_push && !desc_pop) |-> (int'(desc_fill) < DESC_DEPTH))
   else $error("eb_readout: descriptor FIFO written while full");
 
   a_desc_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> (desc_fill != 0))
+  assert property (@(posedge clk) desc_pop |-> (desc_fill != 0))
   else $error("eb_readout: descriptor FIFO read while empty");
 
   a_space_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) (int'(free_words) + int'(used_words)) == DERAND_DEPTH)
+  assert property (@(posedge clk) (int'(free_words) + int'(used_words)) == DERAND_DEPTH)
   else $error("eb_readout: derandomizer free %0d and used %0d words", free_words, used_words);
 
   a_space_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(used_words) <= DERAND_DEPTH)
+  assert property (@(posedge clk) int'(used_words) <= DERAND_DEPTH)
   else $error("eb_readout: derandomizer over-reserved, %0d words", used_words);
 
   a_copy_priority :
-  assert property (@(posedge clk) disable iff (!rst_n) !(copy_wr_valid && rd_grant))
+  assert property (@(posedge clk) !(copy_wr_valid && rd_grant))
   else $error("eb_readout: derandomizer read granted during a copy write");
 
   // Every admitted accept leaves as one event, in accept order, with its own
@@ -165,7 +174,7 @@ module eb_readout_checker #(
   end
 
   a_sent_after_trailer :
-  assert property (@(posedge clk) disable iff (!rst_n) event_sent |-> $past(
+  assert property (@(posedge clk) event_sent |-> $past(
       m_axis_tvalid && m_axis_tready && m_axis_tlast
   ))
   else $error("eb_readout: event_sent without a trailer");
@@ -180,6 +189,7 @@ bind eb_readout eb_readout_checker #(
 ) u_readout_checker (
     .clk          (clk),
     .unit_rst_n   (rst_n),
+    .ports_open   (`EB_SVA_PORTS_OPEN),
     .m_axis_tdata (m_axis_tdata),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),

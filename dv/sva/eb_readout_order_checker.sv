@@ -1,4 +1,10 @@
 // Assertions on eb_readout: each admitted accept leaves as one event, in order, with its own stamp
+
+// port gate of the chip, absent in a unit testbench
+`ifndef EB_SVA_PORTS_OPEN
+`define EB_SVA_PORTS_OPEN 1'b1
+`endif
+
 module eb_readout_order_checker #(
     parameter int QUEUE_DEPTH = 16,
     parameter int RUN_DEPTH   = 4,
@@ -6,6 +12,7 @@ module eb_readout_order_checker #(
 ) (
     input logic clk,
     input logic unit_rst_n,
+    input logic ports_open,
 
     input logic [63:0] m_axis_tdata,
     input logic        m_axis_tvalid,
@@ -39,13 +46,22 @@ module eb_readout_order_checker #(
     input logic [15:0] desc_count
 );
 
-  // nothing is checked before the unit's first reset
-  logic reset_seen = 1'b0;
+  // Checks start once the reset has reached the unit. In the chip the ports
+  // stay closed until rst_n has passed the tree, whatever the start state,
+  // and a unit testbench resets the unit from its first cycle.
+  logic reset_seen;
   logic rst_n;
 
   always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen;
+  assign rst_n = unit_rst_n && ports_open && reset_seen;
+
+  // A disable condition is read with current values, and the reset register
+  // has already taken its next value when a property is evaluated, so the
+  // sampled value is used. The formatter would break the line apart.
+  // verilog_format: off
+  default disable iff ($sampled(!rst_n));
+  // verilog_format: on
 
   localparam int RUN_COUNT_MAX = 65535;
   localparam int IN_FLIGHT_MAX = 2 + (1 + DESC_DEPTH + RUN_DEPTH) * RUN_COUNT_MAX + 1 + QUEUE_DEPTH;
@@ -142,7 +158,7 @@ module eb_readout_order_checker #(
   end
 
   a_header0 :
-  assert property (@(posedge clk) disable iff (!rst_n) (transfer && beat_reg == 2'd0) |->
+  assert property (@(posedge clk) (transfer && beat_reg == 2'd0) |->
       (in_flight_reg != 0 && header0_ok(
       front_reg, m_axis_tdata
   )))
@@ -161,8 +177,7 @@ module eb_readout_order_checker #(
     );
 
   a_header1 :
-  assert property (@(posedge clk) disable iff (!rst_n) (transfer && beat_reg == 2'd1) |->
-      header1_ok(
+  assert property (@(posedge clk) (transfer && beat_reg == 2'd1) |-> header1_ok(
       front_reg, m_axis_tdata
   ))
   else
@@ -174,9 +189,7 @@ module eb_readout_order_checker #(
     );
 
   a_trailer :
-  assert property (@(posedge clk) disable iff (!rst_n) trailer_out |-> trailer_ok(
-      front_reg, m_axis_tdata
-  ))
+  assert property (@(posedge clk) trailer_out |-> trailer_ok(front_reg, m_axis_tdata))
   else
     $error(
         "eb_readout: trailer %h, accept %0d/%0d expected",
@@ -193,27 +206,27 @@ module eb_readout_order_checker #(
 
   // descriptors between the copy engine and the output stage
   a_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n) descriptor_ok_reg)
+  assert property (@(posedge clk) descriptor_ok_reg)
   else $error("eb_readout: a descriptor does not stand for the next accepts in order");
 
   a_push_space :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_space)
+  assert property (@(posedge clk) desc_push |-> desc_space)
   else $error("eb_readout: descriptor pushed with no free slot");
 
   a_space_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (desc_space && !desc_push) |=> desc_space)
+  assert property (@(posedge clk) (desc_space && !desc_push) |=> desc_space)
   else $error("eb_readout: descriptor slot taken without a push");
 
   a_no_extra_event :
-  assert property (@(posedge clk) disable iff (!rst_n) trailer_out |-> in_flight_reg != 0)
+  assert property (@(posedge clk) trailer_out |-> in_flight_reg != 0)
   else $error("eb_readout: trailer sent with no accept in flight");
 
   a_in_flight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight_reg <= IN_FLIGHT_MAX)
+  assert property (@(posedge clk) in_flight_reg <= IN_FLIGHT_MAX)
   else $error("eb_readout: %0d accepts in flight", $sampled(in_flight_reg));
 
   a_trailer_after_headers :
-  assert property (@(posedge clk) disable iff (!rst_n) trailer_out |-> beat_reg == 2'd2)
+  assert property (@(posedge clk) trailer_out |-> beat_reg == 2'd2)
   else $error("eb_readout: trailer without two header beats before it");
 
 endmodule
@@ -225,6 +238,7 @@ bind eb_readout eb_readout_order_checker #(
 ) u_readout_order_checker (
     .clk             (clk),
     .unit_rst_n      (rst_n),
+    .ports_open      (`EB_SVA_PORTS_OPEN),
     .m_axis_tdata    (m_axis_tdata),
     .m_axis_tvalid   (m_axis_tvalid),
     .m_axis_tready   (m_axis_tready),

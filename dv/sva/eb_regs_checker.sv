@@ -1,9 +1,16 @@
 // Assertions on the AXI4-Lite, configuration-bus and bunch-pattern ports of eb_regs
+
+// port gate of the chip, absent in a unit testbench
+`ifndef EB_SVA_PORTS_OPEN
+`define EB_SVA_PORTS_OPEN 1'b1
+`endif
+
 module eb_regs_checker #(
     parameter int NUM_SLICES = 16
 ) (
     input logic        clk,
     input logic        unit_rst_n,
+    input logic        ports_open,
     input logic [15:0] s_axil_awaddr,
     input logic        s_axil_awvalid,
     input logic        s_axil_awready,
@@ -35,13 +42,22 @@ module eb_regs_checker #(
     input logic        irq
 );
 
-  // nothing is checked before the unit's first reset
-  logic reset_seen = 1'b0;
+  // Checks start once the reset has reached the unit. In the chip the ports
+  // stay closed until rst_n has passed the tree, whatever the start state,
+  // and a unit testbench resets the unit from its first cycle.
+  logic reset_seen;
   logic rst_n;
 
   always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen;
+  assign rst_n = unit_rst_n && ports_open && reset_seen;
+
+  // A disable condition is read with current values, and the reset register
+  // has already taken its next value when a property is evaluated, so the
+  // sampled value is used. The formatter would break the line apart.
+  // verilog_format: off
+  default disable iff ($sampled(!rst_n));
+  // verilog_format: on
 
   // Shadow registers and COMMIT, whose writes wait for the end of the hold-off
   function automatic logic held_address(logic [15:2] addr);
@@ -87,49 +103,43 @@ module eb_regs_checker #(
 
   // The unit shows its reset state from the cycle after a reset cycle. The
   // read side is idle then, so arready is high, and the top closes the port.
-  logic after_reset = 1'b0;
-
-  always_ff @(posedge clk) after_reset <= !unit_rst_n;
-
   a_quiet_after_reset :
-  assert property (@(posedge clk) after_reset |->
+  assert property (@(posedge clk) disable iff (1'b0) !unit_rst_n |=>
       !s_axil_awready && !s_axil_wready && !s_axil_bvalid && !s_axil_rvalid && !irq)
   else $error("eb_regs: ready, valid or irq high after reset");
 
   // Master side, checked so that a broken stimulus shows up here. The port
-  // gate in eb_top drops a valid when rst_n falls, two cycles before the reset
-  // reaches this unit, so a dropped valid must be followed by that reset.
+  // gate drops these valids when rst_n falls, and the checks stop in that
+  // cycle.
   a_awvalid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_awvalid && !s_axil_awready ##1 !(s_axil_awvalid && $stable(s_axil_awaddr))
-      |-> ##[0:2] !unit_rst_n)
+  assert property (@(posedge clk) s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ))
   else $error("eb_regs: AWVALID or AWADDR changed before AWREADY");
 
   a_wvalid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_wvalid && !s_axil_wready ##1
-      !(s_axil_wvalid && $stable(s_axil_wdata) && $stable(s_axil_wstrb))
-      |-> ##[0:2] !unit_rst_n)
+  assert property (@(posedge clk) s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  ))
   else $error("eb_regs: WVALID or write data changed before WREADY");
 
   a_arvalid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_arvalid && !s_axil_arready ##1 !(s_axil_arvalid && $stable(s_axil_araddr))
-      |-> ##[0:2] !unit_rst_n)
+  assert property (@(posedge clk) s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ))
   else $error("eb_regs: ARVALID or ARADDR changed before ARREADY");
 
   // slave side
   a_bvalid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+  assert property (@(posedge clk) s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ))
   else $error("eb_regs: BVALID or BRESP changed before BREADY");
 
   a_rvalid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_rvalid && !s_axil_rready |=>
-      s_axil_rvalid && $stable(
+  assert property (@(posedge clk) s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
       s_axil_rresp
@@ -137,51 +147,46 @@ module eb_regs_checker #(
   else $error("eb_regs: RVALID or read data changed before RREADY");
 
   a_write_taken_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready == s_axil_wready)
+  assert property (@(posedge clk) s_axil_awready == s_axil_wready)
   else $error("eb_regs: AWREADY and WREADY differ");
 
   a_b_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> aw_open > 0 && w_open > 0)
+  assert property (@(posedge clk) s_axil_bvalid |-> aw_open > 0 && w_open > 0)
   else $error("eb_regs: write response without a write");
 
   a_r_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_open > 0)
+  assert property (@(posedge clk) s_axil_rvalid |-> ar_open > 0)
   else $error("eb_regs: read response without a read");
 
   a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_open <= 1 && w_open <= 1 && !(aw_handshake && aw_open == 1))
+  assert property (@(posedge clk) aw_open <= 1 && w_open <= 1 && !(aw_handshake && aw_open == 1))
   else $error("eb_regs: more than one write in flight");
 
   a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ar_open <= 1 && !(ar_handshake && ar_open == 1))
+  assert property (@(posedge clk) ar_open <= 1 && !(ar_handshake && ar_open == 1))
   else $error("eb_regs: more than one read in flight");
 
   a_holdoff :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_handshake && commit_holdoff |-> !held_write)
+  assert property (@(posedge clk) aw_handshake && commit_holdoff |-> !held_write)
   else $error("eb_regs: shadow write 0x%04x taken during the hold-off", s_axil_awaddr);
 
   a_pattern_write_with_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       aw_handshake && s_axil_awaddr[15:9] == 7'h08 |-> bp_handshake && bp_req_write)
   else $error("eb_regs: pattern write taken apart from its request");
 
   // configuration bus
   a_cfg_one_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cfg_write && cfg_read))
+  assert property (@(posedge clk) !(cfg_write && cfg_read))
   else $error("eb_regs: cfg_write and cfg_read together");
 
   a_cfg_slice :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cfg_write || cfg_read |-> int'(cfg_slice) < NUM_SLICES)
+  assert property (@(posedge clk) cfg_write || cfg_read |-> int'(cfg_slice) < NUM_SLICES)
   else $error("eb_regs: configuration access to missing slice %0d", cfg_slice);
 
   // bunch-pattern port
   a_bp_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bp_req_valid && !bp_req_ready |=> bp_req_valid && $stable(
+  assert property (@(posedge clk) bp_req_valid && !bp_req_ready |=> bp_req_valid && $stable(
       bp_req_write
   ) && $stable(
       bp_req_addr
@@ -193,11 +198,11 @@ module eb_regs_checker #(
   else $error("eb_regs: pattern request changed before bp_req_ready");
 
   a_bp_one_request :
-  assert property (@(posedge clk) disable iff (!rst_n) bp_req_valid |-> bp_open == 0)
+  assert property (@(posedge clk) bp_req_valid |-> bp_open == 0)
   else $error("eb_regs: pattern request while one is in flight");
 
   a_bp_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) bp_rsp_valid |-> bp_open == 1)
+  assert property (@(posedge clk) bp_rsp_valid |-> bp_open == 1)
   else $error("eb_regs: pattern response without a request");
 
 endmodule
@@ -207,6 +212,7 @@ bind eb_regs eb_regs_checker #(
 ) u_regs_checker (
     .clk           (clk),
     .unit_rst_n    (rst_n),
+    .ports_open    (`EB_SVA_PORTS_OPEN),
     .s_axil_awaddr (s_axil_awaddr),
     .s_axil_awvalid(s_axil_awvalid),
     .s_axil_awready(s_axil_awready),

@@ -1,35 +1,50 @@
 // Assertions on the spy and playback memories
 `include "eb_defs.vh"
 
+// port gate of the chip, absent in a unit testbench
+`ifndef EB_SVA_PORTS_OPEN
+`define EB_SVA_PORTS_OPEN 1'b1
+`endif
+
 // The checkers of both memories and their binds share this file.
 /* verilator lint_off DECLFILENAME */
 
 module eb_playback_checker (
     input logic clk,
     input logic unit_rst_n,
+    input logic ports_open,
     input logic data_write,
     input logic write_pending,
     input logic write_blocked
 );
 
-  // nothing is checked before the unit's first reset
-  logic reset_seen = 1'b0;
+  // Checks start once the reset has reached the unit. In the chip the ports
+  // stay closed until rst_n has passed the tree, whatever the start state,
+  // and a unit testbench resets the unit from its first cycle.
+  logic reset_seen;
   logic rst_n;
 
   always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen;
+  assign rst_n = unit_rst_n && ports_open && reset_seen;
+
+  // A disable condition is read with current values, and the reset register
+  // has already taken its next value when a property is evaluated, so the
+  // sampled value is used. The formatter would break the line apart.
+  // verilog_format: off
+  default disable iff ($sampled(!rst_n));
+  // verilog_format: on
 
   wire held = write_pending && write_blocked;
 
   // A held write has room for one more only because bus writes are several
   // cycles apart, so a write that finds one still held would be lost.
   a_write_not_lost :
-  assert property (@(posedge clk) disable iff (!rst_n) data_write |-> !held)
+  assert property (@(posedge clk) data_write |-> !held)
   else $error("eb_playback: PLAYBACK_DATA write while an earlier one is held");
 
   a_held_one_or_two_cycles :
-  assert property (@(posedge clk) disable iff (!rst_n) held |=> ##1 !held)
+  assert property (@(posedge clk) held |=> ##1 !held)
   else $error("eb_playback: write held for more than two cycles");
 
 endmodule
@@ -37,6 +52,7 @@ endmodule
 module eb_spy_checker (
     input logic       clk,
     input logic       unit_rst_n,
+    input logic       ports_open,
     input logic       write_en,
     input logic       ram_rd_en,
     input logic       frozen,
@@ -46,32 +62,36 @@ module eb_spy_checker (
     input logic [7:0] post_count
 );
 
-  // nothing is checked before the unit's first reset
-  logic reset_seen = 1'b0;
+  // checks start once the reset has reached the unit
+  logic reset_seen;
   logic rst_n;
 
   always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen;
+  assign rst_n = unit_rst_n && ports_open && reset_seen;
+
+  // verilog_format: off
+  default disable iff ($sampled(!rst_n));
+  // verilog_format: on
 
   a_no_write_while_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n) write_en |-> !frozen)
+  assert property (@(posedge clk) write_en |-> !frozen)
   else $error("eb_spy: ring written while frozen");
 
   a_read_only_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_rd_en |-> frozen)
+  assert property (@(posedge clk) ram_rd_en |-> frozen)
   else $error("eb_spy: ring read while recording");
 
   a_frozen_not_running :
-  assert property (@(posedge clk) disable iff (!rst_n) !(frozen && running))
+  assert property (@(posedge clk) !(frozen && running))
   else $error("eb_spy: frozen and running");
 
   a_stop_freezes :
-  assert property (@(posedge clk) disable iff (!rst_n) stop && !restart |=> frozen)
+  assert property (@(posedge clk) stop && !restart |=> frozen)
   else $error("eb_spy: stop without freeze");
 
   a_stop_at_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) stop |-> post_count == 8'd0)
+  assert property (@(posedge clk) stop |-> post_count == 8'd0)
   else $error("eb_spy: stop with %0d crossings left", post_count);
 
 endmodule
@@ -79,6 +99,7 @@ endmodule
 bind eb_playback eb_playback_checker u_playback_checker (
     .clk          (clk),
     .unit_rst_n   (rst_n),
+    .ports_open   (`EB_SVA_PORTS_OPEN),
     .data_write   (data_write),
     .write_pending(write_pending_reg),
     .write_blocked(write_blocked)
@@ -87,6 +108,7 @@ bind eb_playback eb_playback_checker u_playback_checker (
 bind eb_spy eb_spy_checker u_spy_checker (
     .clk       (clk),
     .unit_rst_n(rst_n),
+    .ports_open(`EB_SVA_PORTS_OPEN),
     .write_en  (write_en_reg),
     .ram_rd_en (ram_rd_en),
     .frozen    (frozen_reg),

@@ -1,3 +1,4 @@
++define+EB_SVA_PORTS_OPEN=eb_top.ports_open
 dv/sva/eb_ram_1r1w_checker.sv
 dv/sva/eb_ram_bind.sv
 dv/sva/eb_reset_tree_checker.sv

@@ -1,12 +1,18 @@
 // Assertions on eb_timing and its accept FIFO and test-pulse sequencer
 `include "eb_defs.vh"
 
+// port gate of the chip, absent in a unit testbench
+`ifndef EB_SVA_PORTS_OPEN
+`define EB_SVA_PORTS_OPEN 1'b1
+`endif
+
 // The checkers of the timing unit and their binds share this file.
 /* verilator lint_off DECLFILENAME */
 
 module eb_timing_checker (
     input logic                      clk,
     input logic                      unit_rst_n,
+    input logic                      ports_open,
     input logic                      bcr_strobe,
     input logic                      sync,
     input logic [   `EB_PHASE_W-1:0] phase,
@@ -19,23 +25,32 @@ module eb_timing_checker (
     input logic                      pattern_busy
 );
 
-  // nothing is checked before the unit's first reset
-  logic reset_seen = 1'b0;
+  // Checks start once the reset has reached the unit. In the chip the ports
+  // stay closed until rst_n has passed the tree, whatever the start state,
+  // and a unit testbench resets the unit from its first cycle.
+  logic reset_seen;
   logic rst_n;
 
   always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen;
+  assign rst_n = unit_rst_n && ports_open && reset_seen;
+
+  // A disable condition is read with current values, and the reset register
+  // has already taken its next value when a property is evaluated, so the
+  // sampled value is used. The formatter would break the line apart.
+  // verilog_format: off
+  default disable iff ($sampled(!rst_n));
+  // verilog_format: on
 
   wire first_bcr = bcr_strobe && !sync;
 
   // the phase counts 0 to 14 and only the first BCR moves it
   a_phase_range :
-  assert property (@(posedge clk) disable iff (!rst_n) phase < `EB_PHASES)
+  assert property (@(posedge clk) phase < `EB_PHASES)
   else $error("eb_timing: phase %0d out of range", phase);
 
   a_phase_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) $past(
       rst_n
   ) && !$past(
       first_bcr
@@ -47,16 +62,16 @@ module eb_timing_checker (
   else $error("eb_timing: phase stepped from %0d to %0d", $past(phase), phase);
 
   a_first_bcr_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) first_bcr |=> phase == 0 && crossing == 0)
+  assert property (@(posedge clk) first_bcr |=> phase == 0 && crossing == 0)
   else $error("eb_timing: first BCR did not start crossing 0");
 
   // crossing inside the orbit, index one step per crossing
   a_crossing_range :
-  assert property (@(posedge clk) disable iff (!rst_n) crossing <= orbit_last)
+  assert property (@(posedge clk) crossing <= orbit_last)
   else $error("eb_timing: crossing %0d past orbit end %0d", crossing, orbit_last);
 
   a_index_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) $past(
       rst_n
   ) |-> index == (phase == 0 ? $past(
       index
@@ -67,12 +82,12 @@ module eb_timing_checker (
 
   // test pulse only at phase 0 and never twice in a row
   a_tp_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) tp_fire |-> phase == 0)
+  assert property (@(posedge clk) tp_fire |-> phase == 0)
   else $error("eb_timing: tp_fire outside phase 0");
 
   // commits only when the pattern copy is idle and outside the hold-off
   a_commit_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_now |-> !pattern_busy && !commit_holdoff)
+  assert property (@(posedge clk) commit_now |-> !pattern_busy && !commit_holdoff)
   else $error("eb_timing: commit during copy or hold-off");
 
 endmodule
@@ -80,18 +95,23 @@ endmodule
 module eb_timing_accept_checker (
     input logic       clk,
     input logic       unit_rst_n,
+    input logic       ports_open,
     input logic [2:0] level,
     input logic       external_accept,
     input logic       internal_accept
 );
 
-  // nothing is checked before the unit's first reset
-  logic reset_seen = 1'b0;
+  // checks start once the reset has reached the unit
+  logic reset_seen;
   logic rst_n;
 
   always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen;
+  assign rst_n = unit_rst_n && ports_open && reset_seen;
+
+  // verilog_format: off
+  default disable iff ($sampled(!rst_n));
+  // verilog_format: on
 
   localparam int DEPTH = 4;
 
@@ -99,11 +119,11 @@ module eb_timing_accept_checker (
   assign level_after = int'(level) - int'(level != 0) + int'(external_accept) + int'(internal_accept);
 
   a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(level) <= DEPTH)
+  assert property (@(posedge clk) int'(level) <= DEPTH)
   else $error("eb_timing: accept FIFO overflow, level %0d", level);
 
   a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) level_after <= DEPTH)
+  assert property (@(posedge clk) level_after <= DEPTH)
   else $error("eb_timing: accept FIFO would overflow");
 
 endmodule
@@ -111,6 +131,7 @@ endmodule
 module eb_timing_tp_checker (
     input logic        clk,
     input logic        unit_rst_n,
+    input logic        ports_open,
     input logic        fire,
     input logic        tp_fire,
     input logic        armed,
@@ -118,26 +139,30 @@ module eb_timing_tp_checker (
     input logic        to_zero
 );
 
-  // nothing is checked before the unit's first reset
-  logic reset_seen = 1'b0;
+  // checks start once the reset has reached the unit
+  logic reset_seen;
   logic rst_n;
 
   always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen;
+  assign rst_n = unit_rst_n && ports_open && reset_seen;
+
+  // verilog_format: off
+  default disable iff ($sampled(!rst_n));
+  // verilog_format: on
 
   // one pulse per sequence step: every pulse uses up one remaining count
   a_fire_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) fire |-> armed && remaining_now != 0)
+  assert property (@(posedge clk) fire |-> armed && remaining_now != 0)
   else $error("eb_timing: test pulse without a remaining step");
 
   a_fire_once :
-  assert property (@(posedge clk) disable iff (!rst_n) fire |=> tp_fire ##1 !tp_fire)
+  assert property (@(posedge clk) fire |=> tp_fire ##1 !tp_fire)
   else $error("eb_timing: tp_fire not a single pulse");
 
   // consecutive pulses of a sequence are at least one orbit apart
   a_fire_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) fire |=> !fire until to_zero)
+  assert property (@(posedge clk) fire |=> !fire until to_zero)
   else $error("eb_timing: two test pulses inside one orbit");
 
 endmodule
@@ -145,6 +170,7 @@ endmodule
 bind eb_timing eb_timing_checker u_timing_checker (
     .clk           (clk),
     .unit_rst_n    (rst_n),
+    .ports_open    (`EB_SVA_PORTS_OPEN),
     .bcr_strobe    (bcr_strobe),
     .sync          (sync_reg),
     .phase         (phase_reg),
@@ -160,6 +186,7 @@ bind eb_timing eb_timing_checker u_timing_checker (
 bind eb_timing_accept eb_timing_accept_checker u_accept_checker (
     .clk            (clk),
     .unit_rst_n     (rst_n),
+    .ports_open     (`EB_SVA_PORTS_OPEN),
     .level          (level_reg),
     .external_accept(external_accept),
     .internal_accept(internal_accept)
@@ -168,6 +195,7 @@ bind eb_timing_accept eb_timing_accept_checker u_accept_checker (
 bind eb_timing_tp eb_timing_tp_checker u_tp_checker (
     .clk          (clk),
     .unit_rst_n   (rst_n),
+    .ports_open   (`EB_SVA_PORTS_OPEN),
     .fire         (fire),
     .tp_fire      (tp_fire),
     .armed        (armed),
