@@ -250,7 +250,9 @@ carry crossing 0 and the not-valid bit.
 The tree holds no reset of its own, so after power-up its stages, and with them
 the resets of the units, are unknown until ``rst_n`` has been low for a cycle
 and has passed both stages. The bound checkers in ``dv/sva`` therefore check
-nothing before their unit's first reset.
+nothing while ``ports_open`` is low or before their unit's first reset, and
+they sample their disable condition, so that both simulators drop an attempt
+in the same cycle.
 
 Unit ports
 ----------
