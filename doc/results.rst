@@ -357,9 +357,8 @@ Implementation
 --------------
 
 ``make synth`` synthesizes both builds at the ASAP7 slow corner with the RAM
-macros as black boxes. Both rows below come from one ``make synth`` on the RTL
-with the reset tree. ``make pnr`` synthesizes the small build again for its
-gate-level reset run and gave the same figures.
+macros as black boxes. Both rows below come from one ``make synth`` on the
+release RTL (reset tree, and the filter total as a two-input add).
 
 .. list-table::
    :header-rows: 1
@@ -370,36 +369,42 @@ gate-level reset run and gave the same figures.
      - Macros
      - Setup slack at 1,667 ps
    * - large
-     - 724,323 (210,519)
-     - 175,842 um²
+     - 726,638 (210,135)
+     - 175,884 um²
      - 8 fakeram7_256x256, 1 fakeram7_256x32, 176 fakeregfile_128x64
-     - -1 ps (missed, see the known issues), estimate of the layout by
-       synthesis
+     - 0.5 ps (met), estimate of the layout by synthesis
    * - small
-     - 218,595 (65,609)
-     - 50,011 um²
+     - 220,694 (65,513)
+     - 50,111 um²
      - 2 fakeram7_256x256, 1 fakeram7_256x32, 44 fakeregfile_128x64
-     - 1 ps (met), same estimate
+     - 1.4 ps (met), same estimate
 
-The worst path of the large build is the final adder of the filter in slice 6,
-from ``product4_reg`` to ``total_reg[26]``, which synthesis builds as a ripple
-chain of 24 full adders. It misses by 0.9 ps, and the same adder in slice 10
-meets by 0.9 ps. Next come the configuration bus into the shadow registers of
-the saturation threshold (5.4 ps) and the crossing counter into
-``s_axil_wready`` (11.6 ps). In the small build the worst path runs from the
-stage-2 reset register of the filter in slice 3, through its buffer tree
-(fan-outs of 98 and 156), into the filter's shadow coefficient registers, and
-meets by 1.0 ps.
+Synthesis trades area against every path until it is just met, so most
+builds end within a few picoseconds of the clock and the worst path is the
+one that was hardest to bring there. In the large build that is the filter
+total in slice 3 (``sum01_reg`` to ``total_reg[27]``, 0.5 ps), then the
+stage-4 sum of three products (8.1 ps), ``m_lane_sof`` (21.6 ps) and the
+crossing counter into ``s_axil_wready`` (26.6 ps). In the small build it is the
+stage-2 reset register of the filter in slice 3 into the filter's read-back
+register (1.4 ps), then the configuration bus into the pedestal shadows (11.4
+ps).
 
-The paths from ``rst_n`` no longer limit either build. Its worst path in the
-estimate has 75.5 ps in the large build (to the test pulse logic of
-``eb_timing``, through the gated request) and 11.9 ps in the small build (to
-``s_axil_bvalid``). We also timed both netlists of ``make synth`` from the
-``rst_n`` port to every output. Only six outputs are reached (``s_axil_awready``,
-``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid`` and
+Two attempts were needed. With the reset tree alone the large build missed by
+1 ps on the filter total, then a three-input add of ``sum01_reg``,
+``sum23_reg`` and ``product4_reg``. The fifth product now joins in stage 4, so
+the total is a two-input add, with the same latency and bit-exact results.
+
+The paths from ``rst_n`` no longer limit either build. Its worst endpoints are
+``m_axis_tvalid`` (27.4 ps) and ``s_axil_bvalid`` (88.1 ps) in the large build
+and the test-pulse request logic of ``eb_timing`` (14.2 ps, through the gated
+``tp_request``) and ``s_axil_arready`` (18.0 ps) in the small build. On the
+netlists of the first attempt we also timed every output from the ``rst_n``
+port. Only six outputs were reached (``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid`` and
 ``m_axis_tvalid``), each through the AND gate of the port gate, and the port
-itself drives 24 pins in the large build and 14 in the small one. No path runs
-from ``rst_n`` to the output lanes or through the reset tree to any output.
+drove 24 pins in the large build and 14 in the small one. No path ran from
+``rst_n`` to the output lanes or through the reset tree to any output. That
+check was not repeated on the release netlists, whose reset logic is the same.
 
 Layout
 ~~~~~~
@@ -706,13 +711,6 @@ Known issues
        the channel's own input word the latency is 95 to 115 cycles, fixed per
        channel, because the input phase and the payload position of a channel
        are both fixed by the interface.
-   * - Large build misses the clock in synthesis by 1 ps
-     - ``make synth`` of the large build (724,323 cells) gives -1 ps (-0.9 ps)
-       on the final adder of the filter in slice 6 (``product4_reg`` to
-       ``total_reg[26]``), which synthesis builds as a ripple chain of full
-       adders. The fix belongs in the RTL and is not made yet. The small build
-       meets with 1 ps, and the unit layout of ``eb_fir`` meets setup at WC
-       with 232.9 ps.
    * - Overflow limit
      - By the specification an accept is lost, with LOST_COUNT, STICKY bit 3
        and the accept-lost flag on the next event, when 64 overflow runs wait
