@@ -422,9 +422,10 @@ that of the routed design without the macros. The slacks are those of the
 routed design with extracted parasitics at the slow (WC) and fast (BC)
 corners. Equivalence is that of the routed netlist with the RTL, and reset is
 the gate-level reset run of the synthesized netlist. Every figure comes from
-one full run of ``make pnr`` on 20 December 2026, on the RTL with the reset
-tree, which passed with all 15 layouts, 15 equivalence checks and 16 reset
-runs. It took 18 minutes on four cores, each layout between 39 s and 128 s.
+one full run of ``make pnr`` on 21 December 2026, on the release RTL (reset
+tree, and the filter total as a two-input add), which passed with all 15
+layouts, 15 equivalence checks and 16 reset runs. It took 24 minutes on four
+cores while the machine was shared, each layout between 45 s and 2 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -475,10 +476,10 @@ runs. It took 18 minutes on four cores, each layout between 39 s and 128 s.
      - pass
      - pass
    * - ``eb_fir``
-     - 11,249 (3,197)
-     - 1,802
-     - 232.9 / 41.8
-     - 800.8 / 8.9
+     - 11,248 (3,173)
+     - 1,787
+     - 194.0 / 38.1
+     - 759.9 / 9.1
      - 0
      - 0
      - pass
@@ -520,10 +521,10 @@ runs. It took 18 minutes on four cores, each layout between 39 s and 128 s.
      - pass
      - pass
    * - ``eb_slice``
-     - 35,776 (10,921)
-     - 7,435
-     - 60.7 / 29.8
-     - 596.6 / 4.3
+     - 35,786 (10,897)
+     - 7,481
+     - 104.0 / 35.0
+     - 645.9 / 1.7
      - 0
      - 0
      - pass
@@ -577,9 +578,10 @@ runs. It took 18 minutes on four cores, each layout between 39 s and 128 s.
 Every unit routes with no unrouted net and no DRC violation, meets setup and
 hold at both corners, is proved equal to its RTL and leaves reset with every
 control output known. The reset run of the small build as a whole passes as
-well. The worst slacks are 60.7 ps of setup at WC in ``eb_slice``, into
-``last_rising_reg`` of the peak finder, and 2.3 ps of hold at BC in
-``eb_frame``, into the payload registers of the tower lanes.
+well. The worst slacks are 104.0 ps of setup at WC (``eb_readout`` follows
+with 117.6 ps) and 1.7 ps of hold at BC, both in ``eb_slice``. In the run
+before the filter change, ``eb_slice`` had 60.7 ps of setup at WC into
+``last_rising_reg`` of the peak finder and 4.3 ps of hold at BC.
 
 The hold margin of repair is 15 ps for ``eb_readout`` and 5 ps for every other
 unit. With 5 ps, an earlier layout of the readout missed hold at WC by 0.5 ps,
@@ -588,7 +590,8 @@ their clock about 230 ps before the copy engine registers do, and their read
 data then arrives just after the hold time.
 
 The readout also keeps a setup margin of 50 ps in repair, where every other
-unit keeps none. In a first full ``make pnr`` on this RTL the readout missed
+unit keeps none. In a first full ``make pnr`` on the RTL with the reset tree
+the readout missed
 setup at WC by 35.4 ps, on the path from ``tag_0`` through the age adder of the
 copy engine to ``age_reg[11]``, while every other check of the run passed.
 After global routing, where the last repair runs, the worst setup slack of the
@@ -740,7 +743,7 @@ Known issues
        and the mutants the last 6. Every mutant row still builds its own
        simulation.
    * - Thin layout margins
-     - ``eb_frame`` meets hold at BC with 2.3 ps and ``eb_slice`` with 4.3 ps.
+     - ``eb_slice`` meets hold at BC with 1.7 ps and ``eb_frame`` with 2.3 ps.
        ``eb_readout`` meets setup at WC only with a setup margin of 50 ps in
        repair and missed by 35.4 ps without it, so an RTL change in any of
        these units can tip them.
