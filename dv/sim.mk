@@ -5,13 +5,17 @@ comma := ,
 VERILATOR ?= verilator
 SIM_SEED ?= 1
 SIM_TIMEOUT ?= 600
-SIM_BUILD_JOBS ?= 2
+
+# A build compiles its C++ in the job slots of the make that runs it, so a
+# large build spreads over the cores that the other checks leave free.
+# SIM_BUILD_JOBS=N gives every build N jobs of its own instead.
+SIM_BUILD_JOBS ?=
 
 # Every test starts from a random register and memory state. Warnings are
 # printed but do not stop a build: the RTL is held to them by make lint, and
 # testbench code uses blocking assignments in clocked processes on purpose.
 SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
-  --x-assign unique --x-initial unique -j $(SIM_BUILD_JOBS)
+  --x-assign unique --x-initial unique $(if $(SIM_BUILD_JOBS),-j $(SIM_BUILD_JOBS))
 SIM_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 
 # .f files go in with -f, sources as they are
