@@ -18,6 +18,14 @@ SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
   --x-assign unique --x-initial unique $(if $(SIM_BUILD_JOBS),-j $(SIM_BUILD_JOBS))
 SIM_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 
+# C++ compiles go through ccache where it is installed. Most of a build is
+# the same text from one build to the next (the Verilator runtime, and every
+# unit but the changed one in a mutant copy), so this saves most of the
+# compile time. The cache sits in the build folder unless CCACHE_DIR is set.
+SIM_CCACHE ?= $(shell command -v ccache 2> /dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+SIM_FLAGS += $(if $(SIM_CCACHE),-MAKEFLAGS OBJCACHE=$(SIM_CCACHE))
+
 # .f files go in with -f, sources as they are
 file_args = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
 
