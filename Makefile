@@ -24,16 +24,24 @@ CHECK_UNITS := $(if $(TOP_PRESENT),$(BUILDS),$(RTL_MODULES))
 check_top = $(if $(build_params.$(1)),$(TOP),$(1))
 check_params = $(build_params.$(1))
 
-# The goals given run in order, and each runs its own checks in parallel.
+# The check goals given together share one pool of $(JOBS) job slots. One
+# sub-make runs every check of every goal, the longest first, and then the
+# goals print their summaries in the order given.
 ifeq ($(MAKELEVEL),0)
 .NOTPARALLEL:
 endif
 SUB_MAKE = $(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
 
+CHECK_GOALS := lint test test-second elab coverage formal mutants
+DEFAULT_GOALS := lint test elab
+CHECK_RUN_GOALS := $(filter $(CHECK_GOALS),$(patsubst all,$(DEFAULT_GOALS),$(or $(MAKECMDGOALS),all)))
+CHECK_PRIORITY := formal test coverage mutants test-second lint elab
+CHECK_START := $(BUILD)/checks.start
+
 .PHONY: all lint test elab format format-check clean FORCE
 FORCE:
 
-all: lint test elab
+all: $(DEFAULT_GOALS)
 
 include dv/sim.mk
 include tools/tools.mk
@@ -41,6 +49,17 @@ include syn/syn.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
+
+# checks
+
+# Each goal names the results it leaves (check.GOAL.clean), which are removed
+# first, and may name checks to start ahead of the others (check.GOAL.first).
+.PHONY: checks-run
+checks-run:
+	@rm -rf $(foreach goal,$(CHECK_RUN_GOALS),$(check.$(goal).clean))
+	@mkdir -p $(BUILD) && touch $(CHECK_START)
+	@$(SUB_MAKE) $(foreach goal,$(CHECK_PRIORITY),$(if $(filter $(goal),$(CHECK_RUN_GOALS)),$(check.$(goal).first))) \
+	  $(addsuffix -run,$(CHECK_RUN_GOALS)) || true
 
 # lint
 
@@ -62,23 +81,27 @@ $(BUILD)/lint/slang.%/result: FORCE
 .PHONY: lint-run
 lint-run: $(foreach check,$(LINT_CHECKS),$(BUILD)/lint/$(check)/result)
 
-lint:
+check.lint.clean := $(BUILD)/lint
+
+lint: checks-run
 ifeq ($(TOP_PRESENT),)
 	@echo "lint: rtl/$(TOP).v is absent, so each module of $(RTL_FILES) is linted on its own"
 endif
-	@rm -rf $(BUILD)/lint
-	@$(SUB_MAKE) lint-run || true
-	@dv/scripts/summarize.sh lint $(BUILD)/lint $(LINT_CHECKS)
+	@dv/scripts/summarize.sh --started $(CHECK_START) lint $(BUILD)/lint $(LINT_CHECKS)
 
 # test
 
-test:
+ifneq ($(filter test,$(CHECK_RUN_GOALS)),)
 ifneq ($(UNLISTED_KNOWN_FAIL),)
-	$(error KNOWN_FAIL names tests that are not listed: $(UNLISTED_KNOWN_FAIL))
+$(error KNOWN_FAIL names tests that are not listed: $(UNLISTED_KNOWN_FAIL))
 endif
-	@rm -f $(TEST_RESULTS)
-	@$(SUB_MAKE) test-run || true
-	@dv/scripts/summarize.sh "" $(BUILD)/test $(TESTS)
+endif
+
+check.test.clean := $(TEST_RESULTS)
+check.test.first = $(SIM_FIRST)
+
+test: checks-run
+	@dv/scripts/summarize.sh --started $(CHECK_START) --goal test "" $(BUILD)/test $(TESTS)
 
 # elaboration by synthesis
 
@@ -91,13 +114,13 @@ $(BUILD)/elab/elab.%/result: FORCE
 .PHONY: elab-run
 elab-run: $(foreach check,$(ELAB_CHECKS),$(BUILD)/elab/$(check)/result)
 
-elab:
+check.elab.clean := $(BUILD)/elab
+
+elab: checks-run
 ifeq ($(TOP_PRESENT),)
 	@echo "elab: rtl/$(TOP).v is absent, so each module of $(RTL_FILES) is elaborated on its own"
 endif
-	@rm -rf $(BUILD)/elab
-	@$(SUB_MAKE) elab-run || true
-	@dv/scripts/summarize.sh elab $(BUILD)/elab $(ELAB_CHECKS)
+	@dv/scripts/summarize.sh --started $(CHECK_START) elab $(BUILD)/elab $(ELAB_CHECKS)
 
 # formatting
 

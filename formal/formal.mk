@@ -34,6 +34,14 @@ formal.eb_readout.cover.depth := 18
 # The order proof takes about 5 minutes of CPU, longer on a loaded machine.
 formal.eb_accept_queue.order_no_reuse.timeout := 900
 
+# These took longest when measured, so they start ahead of the others.
+FORMAL_LONGEST := \
+  eb_accept_queue.order_no_reuse \
+  eb_event_out.cover \
+  eb_readout_front.cover \
+  eb_frame.prove \
+  eb_readout.bmc
+
 # A check that is a known issue still runs, and gets one line with its reason:
 #   FORMAL_KNOWN_FAIL.UNIT.TASK := reason
 
@@ -50,7 +58,8 @@ $(BUILD)/formal/%/result: FORCE
 .PHONY: formal formal-run
 formal-run: $(foreach check,$(FORMAL_CHECKS),$(BUILD)/formal/$(check)/result)
 
-formal:
-	@rm -rf $(BUILD)/formal
-	@$(SUB_MAKE) formal-run || true
-	@dv/scripts/summarize.sh formal $(BUILD)/formal $(FORMAL_CHECKS)
+check.formal.clean := $(BUILD)/formal
+check.formal.first := $(foreach check,$(filter $(FORMAL_LONGEST),$(FORMAL_CHECKS)),$(BUILD)/formal/$(check)/result)
+
+formal: checks-run
+	@dv/scripts/summarize.sh --started $(CHECK_START) formal $(BUILD)/formal $(FORMAL_CHECKS)

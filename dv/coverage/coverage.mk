@@ -57,20 +57,22 @@ $(COV_DIR)/test/%/result: $(COV_DIR)/sim/$$(test.$$*.build)/build.ok $$(test.$$*
 # Tests given a longer time limit start ahead of the others of their build.
 COV_LONG_RESULTS = $(foreach test,$(COV_TESTS),$(if $(test.$(test).timeout),$(COV_DIR)/test/$(test)/result))
 
-coverage-run: $(foreach build,$(COV_FIRST_BUILDS),$(COV_DIR)/sim/$(build)/build.ok) $(COV_LONG_RESULTS) $(COV_RESULTS)
+COV_FIRST = $(foreach build,$(COV_FIRST_BUILDS),$(COV_DIR)/sim/$(build)/build.ok) $(COV_LONG_RESULTS)
+
+coverage-run: $(COV_FIRST) $(COV_RESULTS)
+
+check.coverage.clean = $(COV_DIR)/test $(COV_DIR)/report
+check.coverage.first = $(COV_FIRST)
 
 # A failed test or a missing database fails the target after the report.
-coverage:
-	@rm -rf $(COV_DIR)/test $(COV_DIR)/report
+coverage: checks-run
 	@start=$$(date +%s); \
-	$(SUB_MAKE) coverage-run || true; \
-	built=$$(date +%s); \
 	status=0; \
-	dv/scripts/summarize.sh coverage $(COV_DIR)/test $(COV_TESTS) || status=1; \
+	dv/scripts/summarize.sh --started $(CHECK_START) coverage $(COV_DIR)/test $(COV_TESTS) || status=1; \
 	$(if $(COV_LEFT_OUT),echo "coverage: not counted: $(COV_LEFT_OUT)";) \
 	$(PYTHON) dv/coverage/report.py --out $(COV_DIR)/report --minimum $(COV_MIN) \
 	  --exclusions dv/coverage/exclusions.tsv --cover-points dv/coverage/cover_points.tsv \
 	  --cover-exclusions dv/coverage/cover_exclusions.tsv \
 	  --rtl $(COV_RTL) --databases $(COV_DATABASES) || status=1; \
-	echo "coverage: builds and runs $$((built - start)) s, merge and report $$(( $$(date +%s) - built )) s"; \
+	echo "coverage: merge and report $$(( $$(date +%s) - start )) s"; \
 	exit $$status

@@ -335,6 +335,12 @@ summary() {
     echo "mutants: $waived waivers in $waivers, and at most $max_waivers are allowed"
     failed=$((failed + 1))
   fi
+  local started=${MUTANT_STARTED:-}
+  local last
+  last=$(find "$out" -maxdepth 3 -name outcome -printf '%T@\n' 2> /dev/null | sort -n | tail -n 1)
+  if [ -n "$started" ] && [ -e "$started" ] && [ -n "$last" ]; then
+    echo "mutants: last result $((${last%.*} - $(stat -c %Y "$started"))) s after the checks started"
+  fi
   echo "mutants: $passed passed, $failed failed"
   [ "$failed" -eq 0 ]
 }

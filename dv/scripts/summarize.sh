@@ -2,6 +2,16 @@
 # Count the recorded results of a set of checks
 set -u
 
+started=""
+goal=""
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --started) started=$2; shift 2 ;;
+    --goal) goal=$2; shift 2 ;;
+    *) break ;;
+  esac
+done
+
 label=$1
 dir=$2
 shift 2
@@ -10,11 +20,13 @@ prefix=""
 if [ -n "$label" ]; then
   prefix="$label: "
 fi
+goal=${goal:-$label}
 
 passed=0
 failed=0
 known=0
 notes=()
+last=0
 
 # A check without a result has failed, and a known issue is reported without
 # failing the set.
@@ -22,6 +34,8 @@ for name in "$@"; do
   result="$dir/$name/result"
   if [ -s "$result" ]; then
     line=$(head -n 1 "$result")
+    written=$(stat -c %Y "$result")
+    [ "$written" -gt "$last" ] && last=$written
   else
     line="FAIL $name: no result, the run did not finish"
   fi
@@ -39,6 +53,11 @@ if [ ${#notes[@]} -gt 0 ]; then
 fi
 if [ "$known" -gt 0 ]; then
   echo "${prefix}$known known issue(s) ran and failed as listed"
+fi
+# Goals given together run their checks side by side, so this is the time
+# at which the goal's own checks were done.
+if [ -n "$started" ] && [ -e "$started" ] && [ "$last" -gt 0 ]; then
+  echo "$goal: last result $((last - $(stat -c %Y "$started"))) s after the checks started"
 fi
 if [ $# -eq 0 ]; then
   echo "${prefix}nothing to run"
