@@ -67,7 +67,7 @@ $(BUILD)/poppy/%/result: $$(test.$$*.deps) FORCE
 	  $(call file_args,$(build.$(test.$*.build).files)) \
 	  --top $(build.$(test.$*.build).top) --seed $(POPPY_SEED) $(POPPY_ALL_FLAGS) $(test.$*.args)
 
-test-second:
-	@rm -rf $(BUILD)/poppy
-	@$(SUB_MAKE) test-second-run || true
-	@dv/scripts/summarize.sh poppy $(BUILD)/poppy $(POPPY_ALL_TESTS)
+check.test-second.clean := $(BUILD)/poppy
+
+test-second: checks-run
+	@dv/scripts/summarize.sh --started $(CHECK_START) --goal test-second poppy $(BUILD)/poppy $(POPPY_ALL_TESTS)
