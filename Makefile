@@ -53,13 +53,15 @@ include formal/formal.mk
 # checks
 
 # Each goal names the results it leaves (check.GOAL.clean), which are removed
-# first, and may name checks to start ahead of the others (check.GOAL.first).
+# first. It may name the longest of its checks (check.GOAL.first) and the
+# next longest (check.GOAL.next), which start ahead of the others in that order.
+check_tier = $(foreach goal,$(CHECK_PRIORITY),$(if $(filter $(goal),$(CHECK_RUN_GOALS)),$(check.$(goal).$(1))))
+
 .PHONY: checks-run
 checks-run:
 	@rm -rf $(foreach goal,$(CHECK_RUN_GOALS),$(check.$(goal).clean))
 	@mkdir -p $(BUILD) && touch $(CHECK_START)
-	@$(SUB_MAKE) $(foreach goal,$(CHECK_PRIORITY),$(if $(filter $(goal),$(CHECK_RUN_GOALS)),$(check.$(goal).first))) \
-	  $(addsuffix -run,$(CHECK_RUN_GOALS)) || true
+	@$(SUB_MAKE) $(call check_tier,first) $(call check_tier,next) $(addsuffix -run,$(CHECK_RUN_GOALS)) || true
 
 # lint
 
@@ -99,6 +101,7 @@ endif
 
 check.test.clean := $(TEST_RESULTS)
 check.test.first = $(SIM_FIRST)
+check.test.next = $(SIM_NEXT)
 
 test: checks-run
 	@dv/scripts/summarize.sh --started $(CHECK_START) --goal test "" $(BUILD)/test $(TESTS)

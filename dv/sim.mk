@@ -58,12 +58,12 @@ unit_test = $(call sim_build,$(1),$(2),$(3))$(call sim_test,$(1),$(1),$(4),$(5))
 
 include dv/tests.mk
 
-# The chip-level builds take the longest, the large ones most, so they and
-# the tests given a longer time limit start ahead of the others.
+# The chip-level builds take the longest, the large ones most, so they start
+# ahead of the others, and the tests given a longer time limit next.
 SIM_CHIP_TOPS ?= tb eb_top_smoke_tb
 SIM_CHIP_BUILDS = $(foreach build,$(SIM_BUILDS),$(if $(filter $(build.$(build).top),$(SIM_CHIP_TOPS)),$(build)))
-SIM_FIRST = $(foreach build,$(filter %_large,$(SIM_CHIP_BUILDS)) $(filter-out %_large,$(SIM_CHIP_BUILDS)),$(BUILD)/sim/$(build)/build.ok) \
-  $(foreach test,$(TESTS),$(if $(test.$(test).timeout),$(BUILD)/test/$(test)/result))
+SIM_FIRST = $(foreach build,$(filter %_large,$(SIM_CHIP_BUILDS)) $(filter-out %_large,$(SIM_CHIP_BUILDS)),$(BUILD)/sim/$(build)/build.ok)
+SIM_NEXT = $(foreach test,$(TESTS),$(if $(test.$(test).timeout),$(BUILD)/test/$(test)/result))
 
 KNOWN_FAIL := $(sort $(patsubst KNOWN_FAIL.%,%,$(filter KNOWN_FAIL.%,$(.VARIABLES))))
 UNLISTED_KNOWN_FAIL := $(filter-out $(TESTS),$(KNOWN_FAIL))

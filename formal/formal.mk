@@ -35,8 +35,8 @@ formal.eb_readout.cover.depth := 18
 formal.eb_accept_queue.order_no_reuse.timeout := 900
 
 # These took longest when measured, so they start ahead of the others.
-FORMAL_LONGEST := \
-  eb_accept_queue.order_no_reuse \
+FORMAL_FIRST := eb_accept_queue.order_no_reuse
+FORMAL_NEXT := \
   eb_event_out.cover \
   eb_readout_front.cover \
   eb_frame.prove \
@@ -59,7 +59,9 @@ $(BUILD)/formal/%/result: FORCE
 formal-run: $(foreach check,$(FORMAL_CHECKS),$(BUILD)/formal/$(check)/result)
 
 check.formal.clean := $(BUILD)/formal
-check.formal.first := $(foreach check,$(filter $(FORMAL_LONGEST),$(FORMAL_CHECKS)),$(BUILD)/formal/$(check)/result)
+formal_results = $(foreach check,$(filter $(1),$(FORMAL_CHECKS)),$(BUILD)/formal/$(check)/result)
+check.formal.first := $(call formal_results,$(FORMAL_FIRST))
+check.formal.next := $(call formal_results,$(FORMAL_NEXT))
 
 formal: checks-run
 	@dv/scripts/summarize.sh --started $(CHECK_START) formal $(BUILD)/formal $(FORMAL_CHECKS)

@@ -57,12 +57,13 @@ $(COV_DIR)/test/%/result: $(COV_DIR)/sim/$$(test.$$*.build)/build.ok $$(test.$$*
 # Tests given a longer time limit start ahead of the others of their build.
 COV_LONG_RESULTS = $(foreach test,$(COV_TESTS),$(if $(test.$(test).timeout),$(COV_DIR)/test/$(test)/result))
 
-COV_FIRST = $(foreach build,$(COV_FIRST_BUILDS),$(COV_DIR)/sim/$(build)/build.ok) $(COV_LONG_RESULTS)
+COV_FIRST = $(foreach build,$(COV_FIRST_BUILDS),$(COV_DIR)/sim/$(build)/build.ok)
 
-coverage-run: $(COV_FIRST) $(COV_RESULTS)
+coverage-run: $(COV_FIRST) $(COV_LONG_RESULTS) $(COV_RESULTS)
 
 check.coverage.clean = $(COV_DIR)/test $(COV_DIR)/report
 check.coverage.first = $(COV_FIRST)
+check.coverage.next = $(COV_LONG_RESULTS)
 
 # A failed test or a missing database fails the target after the report.
 coverage: checks-run

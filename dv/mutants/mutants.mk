@@ -21,7 +21,7 @@ mutants-run: $(MUTANT_BASELINES) $(MUTANT_OUTCOMES)
 # Rows with a wider proof take longest, so they start ahead of the others.
 MUTANT_SCOPE_IDS := $(shell awk -F'\t' '/^m[0-9]/ { print $$1 }' dv/mutants/scopes.tsv 2> /dev/null)
 check.mutants.clean := $(MUTANT_DIR)
-check.mutants.first := $(foreach id,$(filter $(MUTANT_SCOPE_IDS),$(MUTANT_IDS)),$(MUTANT_DIR)/$(id)/outcome)
+check.mutants.next := $(foreach id,$(filter $(MUTANT_SCOPE_IDS),$(MUTANT_IDS)),$(MUTANT_DIR)/$(id)/outcome)
 
 mutants: checks-run
 	@$(MUTANT_ENV) MUTANT_STARTED=$(CHECK_START) dv/mutants/run.sh summary
