@@ -6,10 +6,13 @@ COV_TIMEOUT ?= $(SIM_TIMEOUT)
 
 # The instrumented builds are compiled at -O1, which builds a little faster
 # than the default -Os and runs as fast. At -O0 the readout and register
-# runs are slower by more than the compile time it saves.
+# runs are slower by more than the compile time it saves. The code that runs
+# once at start-up keeps Verilator's -O0, because on a busy machine gcc took
+# 11 minutes at -O1 on one such file of the tb_small build, and 20 s at -O0,
+# and every test of that build waits for it.
 COV_OPT ?= -O1
 COV_FLAGS := --coverage-line --coverage-user -MAKEFLAGS OPT_FAST=$(COV_OPT) \
-  -MAKEFLAGS OPT_SLOW=$(COV_OPT) -MAKEFLAGS OPT_GLOBAL=$(COV_OPT)
+  -MAKEFLAGS OPT_GLOBAL=$(COV_OPT)
 
 # The large builds take two to three times the compile of the small ones,
 # and they hold no statement the small builds lack (the only generate
