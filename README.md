@@ -66,7 +66,10 @@ count, `make test-second` runs the top-level tests of the small build again in
 the second simulator from a random initial state, and `make elab` checks the whole design with the synthesis elaboration
 rules (no latches, loops, undriven or multiply driven nets). `make coverage`
 measures line and branch coverage of the RTL, `make formal` runs the
-SymbiYosys proofs and `make mutants` the mutation runs. Outside CI, `make
+SymbiYosys proofs and `make mutants` the mutation runs. Goals given together
+run their checks side by side in one pool of `JOBS` job slots (every core
+unless set), the longest first, and each goal then prints its own summary.
+Simulation builds compile through ccache where it is installed. Outside CI, `make
 synth` synthesizes both builds, `make pnr` lays out the units one by one, and
 `make bcid-study` reruns the study that chose the identification settings. Which tool
 runs each step, and the tool versions, are in `tools/README.rst`.
