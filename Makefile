@@ -54,14 +54,26 @@ include formal/formal.mk
 
 # Each goal names the results it leaves (check.GOAL.clean), which are removed
 # first. It may name the longest of its checks (check.GOAL.first) and the
-# next longest (check.GOAL.next), which start ahead of the others in that order.
-check_tier = $(foreach goal,$(CHECK_PRIORITY),$(if $(filter $(goal),$(CHECK_RUN_GOALS)),$(check.$(goal).$(1))))
+# next longest (check.GOAL.next), which start ahead of its others.
+#
+# Every goal gets a sub-make of its own in the shared pool. In one sub-make
+# for all, a test whose build had finished waited until make had gone once
+# through every other check of the list, the mutant rows included.
+#
+# Inputs that the tests of several goals read are made once, before the
+# goals start, so that no two sub-makes write one file at the same time.
+CHECK_INPUTS = $(sort $(foreach test,$(TESTS),$(test.$(test).deps)))
 
 .PHONY: checks-run
 checks-run:
 	@rm -rf $(foreach goal,$(CHECK_RUN_GOALS),$(check.$(goal).clean))
 	@mkdir -p $(BUILD) && touch $(CHECK_START)
-	@$(SUB_MAKE) $(call check_tier,first) $(call check_tier,next) $(addsuffix -run,$(CHECK_RUN_GOALS)) || true
+	@$(if $(filter test test-second coverage,$(CHECK_RUN_GOALS)),$(SUB_MAKE) $(CHECK_INPUTS) || true)
+	@$(SUB_MAKE) $(foreach goal,$(CHECK_PRIORITY),$(if $(filter $(goal),$(CHECK_RUN_GOALS)),checks-run.$(goal))) || true
+
+checks-run.%: FORCE
+	@$(MAKE) --no-print-directory -k $(addprefix -o ,$(CHECK_INPUTS)) \
+	  $(check.$*.first) $(check.$*.next) $*-run || true
 
 # lint
 
