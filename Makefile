@@ -24,16 +24,24 @@ CHECK_UNITS := $(if $(TOP_PRESENT),$(BUILDS),$(RTL_MODULES))
 check_top = $(if $(build_params.$(1)),$(TOP),$(1))
 check_params = $(build_params.$(1))
 
-# The goals given run in order, and each runs its own checks in parallel.
+# The check goals given together share one pool of $(JOBS) job slots. One
+# sub-make runs every check of every goal, the longest first, and then the
+# goals print their summaries in the order given.
 ifeq ($(MAKELEVEL),0)
 .NOTPARALLEL:
 endif
 SUB_MAKE = $(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
 
+CHECK_GOALS := lint test test-second elab coverage formal mutants
+DEFAULT_GOALS := lint test elab
+CHECK_RUN_GOALS := $(filter $(CHECK_GOALS),$(patsubst all,$(DEFAULT_GOALS),$(or $(MAKECMDGOALS),all)))
+CHECK_PRIORITY := formal test coverage mutants test-second lint elab
+CHECK_START := $(BUILD)/checks.start
+
 .PHONY: all lint test elab format format-check clean FORCE
 FORCE:
 
-all: lint test elab
+all: $(DEFAULT_GOALS)
 
 include dv/sim.mk
 include tools/tools.mk
@@ -41,6 +49,31 @@ include syn/syn.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
+
+# checks
+
+# Each goal names the results it leaves (check.GOAL.clean), which are removed
+# first. It may name the longest of its checks (check.GOAL.first) and the
+# next longest (check.GOAL.next), which start ahead of its others.
+#
+# Every goal gets a sub-make of its own in the shared pool. In one sub-make
+# for all, a test whose build had finished waited until make had gone once
+# through every other check of the list, the mutant rows included.
+#
+# Inputs that the tests of several goals read are made once, before the
+# goals start, so that no two sub-makes write one file at the same time.
+CHECK_INPUTS = $(sort $(foreach test,$(TESTS),$(test.$(test).deps)))
+
+.PHONY: checks-run
+checks-run:
+	@rm -rf $(foreach goal,$(CHECK_RUN_GOALS),$(check.$(goal).clean))
+	@mkdir -p $(BUILD) && touch $(CHECK_START)
+	@$(if $(filter test test-second coverage,$(CHECK_RUN_GOALS)),$(SUB_MAKE) $(CHECK_INPUTS) || true)
+	@$(SUB_MAKE) $(foreach goal,$(CHECK_PRIORITY),$(if $(filter $(goal),$(CHECK_RUN_GOALS)),checks-run.$(goal))) || true
+
+checks-run.%: FORCE
+	@$(MAKE) --no-print-directory -k $(addprefix -o ,$(CHECK_INPUTS)) \
+	  $(check.$*.first) $(check.$*.next) $*-run || true
 
 # lint
 
@@ -62,23 +95,28 @@ $(BUILD)/lint/slang.%/result: FORCE
 .PHONY: lint-run
 lint-run: $(foreach check,$(LINT_CHECKS),$(BUILD)/lint/$(check)/result)
 
-lint:
+check.lint.clean := $(BUILD)/lint
+
+lint: checks-run
 ifeq ($(TOP_PRESENT),)
 	@echo "lint: rtl/$(TOP).v is absent, so each module of $(RTL_FILES) is linted on its own"
 endif
-	@rm -rf $(BUILD)/lint
-	@$(SUB_MAKE) lint-run || true
-	@dv/scripts/summarize.sh lint $(BUILD)/lint $(LINT_CHECKS)
+	@dv/scripts/summarize.sh --started $(CHECK_START) lint $(BUILD)/lint $(LINT_CHECKS)
 
 # test
 
-test:
+ifneq ($(filter test,$(CHECK_RUN_GOALS)),)
 ifneq ($(UNLISTED_KNOWN_FAIL),)
-	$(error KNOWN_FAIL names tests that are not listed: $(UNLISTED_KNOWN_FAIL))
+$(error KNOWN_FAIL names tests that are not listed: $(UNLISTED_KNOWN_FAIL))
 endif
-	@rm -f $(TEST_RESULTS)
-	@$(SUB_MAKE) test-run || true
-	@dv/scripts/summarize.sh "" $(BUILD)/test $(TESTS)
+endif
+
+check.test.clean := $(TEST_RESULTS)
+check.test.first = $(SIM_FIRST)
+check.test.next = $(SIM_NEXT)
+
+test: checks-run
+	@dv/scripts/summarize.sh --started $(CHECK_START) --goal test "" $(BUILD)/test $(TESTS)
 
 # elaboration by synthesis
 
@@ -91,13 +129,13 @@ $(BUILD)/elab/elab.%/result: FORCE
 .PHONY: elab-run
 elab-run: $(foreach check,$(ELAB_CHECKS),$(BUILD)/elab/$(check)/result)
 
-elab:
+check.elab.clean := $(BUILD)/elab
+
+elab: checks-run
 ifeq ($(TOP_PRESENT),)
 	@echo "elab: rtl/$(TOP).v is absent, so each module of $(RTL_FILES) is elaborated on its own"
 endif
-	@rm -rf $(BUILD)/elab
-	@$(SUB_MAKE) elab-run || true
-	@dv/scripts/summarize.sh elab $(BUILD)/elab $(ELAB_CHECKS)
+	@dv/scripts/summarize.sh --started $(CHECK_START) elab $(BUILD)/elab $(ELAB_CHECKS)
 
 # formatting
 

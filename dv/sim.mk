@@ -5,14 +5,36 @@ comma := ,
 VERILATOR ?= verilator
 SIM_SEED ?= 1
 SIM_TIMEOUT ?= 600
-SIM_BUILD_JOBS ?= 2
+
+# A build compiles its C++ in the job slots of the make that runs it, so a
+# large build spreads over the cores that the other checks leave free.
+# SIM_BUILD_JOBS=N gives every build N jobs of its own instead.
+SIM_BUILD_JOBS ?=
 
 # Every test starts from a random register and memory state. Warnings are
 # printed but do not stop a build: the RTL is held to them by make lint, and
 # testbench code uses blocking assignments in clocked processes on purpose.
 SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
-  --x-assign unique --x-initial unique -j $(SIM_BUILD_JOBS)
+  --x-assign unique --x-initial unique $(if $(SIM_BUILD_JOBS),-j $(SIM_BUILD_JOBS))
 SIM_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
+
+# Builds are compiled at -O1, in eight groups of files. At -Os the large
+# builds took three to four times the CPU (gcc spent four minutes on one
+# sequential block of eb_top_smoke_tb) and their tests ran no faster. Each
+# group loads the headers of the whole design once, so ungrouped files
+# doubled the compile of tb_large, and far fewer groups leave a large build
+# little to run in parallel.
+SIM_OPT ?= -O1
+SIM_OUTPUT_GROUPS ?= 8
+SIM_FLAGS += -MAKEFLAGS OPT_FAST=$(SIM_OPT) --output-groups $(SIM_OUTPUT_GROUPS)
+
+# C++ compiles go through ccache where it is installed. Most of a build is
+# the same text from one build to the next (the Verilator runtime, and every
+# unit but the changed one in a mutant copy), so this saves most of the
+# compile time. The cache sits in the build folder unless CCACHE_DIR is set.
+SIM_CCACHE ?= $(shell command -v ccache 2> /dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+SIM_FLAGS += $(if $(SIM_CCACHE),-MAKEFLAGS OBJCACHE=$(SIM_CCACHE))
 
 # .f files go in with -f, sources as they are
 file_args = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
@@ -45,6 +67,13 @@ sim_test_fails = $(eval $(call sim_test_template,$(strip $(1)),$(strip $(2)),$(s
 unit_test = $(call sim_build,$(1),$(2),$(3))$(call sim_test,$(1),$(1),$(4),$(5))
 
 include dv/tests.mk
+
+# The chip-level builds take the longest, the large ones most, so they start
+# ahead of the others, and the tests given a longer time limit next.
+SIM_CHIP_TOPS ?= tb eb_top_smoke_tb
+SIM_CHIP_BUILDS = $(foreach build,$(SIM_BUILDS),$(if $(filter $(build.$(build).top),$(SIM_CHIP_TOPS)),$(build)))
+SIM_FIRST = $(foreach build,$(filter %_large,$(SIM_CHIP_BUILDS)) $(filter-out %_large,$(SIM_CHIP_BUILDS)),$(BUILD)/sim/$(build)/build.ok)
+SIM_NEXT = $(foreach test,$(TESTS),$(if $(test.$(test).timeout),$(BUILD)/test/$(test)/result))
 
 KNOWN_FAIL := $(sort $(patsubst KNOWN_FAIL.%,%,$(filter KNOWN_FAIL.%,$(.VARIABLES))))
 UNLISTED_KNOWN_FAIL := $(filter-out $(TESTS),$(KNOWN_FAIL))

@@ -6,10 +6,13 @@ COV_TIMEOUT ?= $(SIM_TIMEOUT)
 
 # The instrumented builds are compiled at -O1, which builds a little faster
 # than the default -Os and runs as fast. At -O0 the readout and register
-# runs are slower by more than the compile time it saves.
+# runs are slower by more than the compile time it saves. The code that runs
+# once at start-up keeps Verilator's -O0, because on a busy machine gcc took
+# 11 minutes at -O1 on one such file of the tb_small build, and 20 s at -O0,
+# and every test of that build waits for it.
 COV_OPT ?= -O1
 COV_FLAGS := --coverage-line --coverage-user -MAKEFLAGS OPT_FAST=$(COV_OPT) \
-  -MAKEFLAGS OPT_SLOW=$(COV_OPT) -MAKEFLAGS OPT_GLOBAL=$(COV_OPT)
+  -MAKEFLAGS OPT_GLOBAL=$(COV_OPT)
 
 # The large builds take two to three times the compile of the small ones,
 # and they hold no statement the small builds lack (the only generate
@@ -57,20 +60,23 @@ $(COV_DIR)/test/%/result: $(COV_DIR)/sim/$$(test.$$*.build)/build.ok $$(test.$$*
 # Tests given a longer time limit start ahead of the others of their build.
 COV_LONG_RESULTS = $(foreach test,$(COV_TESTS),$(if $(test.$(test).timeout),$(COV_DIR)/test/$(test)/result))
 
-coverage-run: $(foreach build,$(COV_FIRST_BUILDS),$(COV_DIR)/sim/$(build)/build.ok) $(COV_LONG_RESULTS) $(COV_RESULTS)
+COV_FIRST = $(foreach build,$(COV_FIRST_BUILDS),$(COV_DIR)/sim/$(build)/build.ok)
+
+coverage-run: $(COV_FIRST) $(COV_LONG_RESULTS) $(COV_RESULTS)
+
+check.coverage.clean = $(COV_DIR)/test $(COV_DIR)/report
+check.coverage.first = $(COV_FIRST)
+check.coverage.next = $(COV_LONG_RESULTS)
 
 # A failed test or a missing database fails the target after the report.
-coverage:
-	@rm -rf $(COV_DIR)/test $(COV_DIR)/report
+coverage: checks-run
 	@start=$$(date +%s); \
-	$(SUB_MAKE) coverage-run || true; \
-	built=$$(date +%s); \
 	status=0; \
-	dv/scripts/summarize.sh coverage $(COV_DIR)/test $(COV_TESTS) || status=1; \
+	dv/scripts/summarize.sh --started $(CHECK_START) coverage $(COV_DIR)/test $(COV_TESTS) || status=1; \
 	$(if $(COV_LEFT_OUT),echo "coverage: not counted: $(COV_LEFT_OUT)";) \
 	$(PYTHON) dv/coverage/report.py --out $(COV_DIR)/report --minimum $(COV_MIN) \
 	  --exclusions dv/coverage/exclusions.tsv --cover-points dv/coverage/cover_points.tsv \
 	  --cover-exclusions dv/coverage/cover_exclusions.tsv \
 	  --rtl $(COV_RTL) --databases $(COV_DATABASES) || status=1; \
-	echo "coverage: builds and runs $$((built - start)) s, merge and report $$(( $$(date +%s) - built )) s"; \
+	echo "coverage: merge and report $$(( $$(date +%s) - start )) s"; \
 	exit $$status
