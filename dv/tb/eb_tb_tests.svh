@@ -158,6 +158,12 @@ class eb_test_base;
       waited += 15;
       check_stop();
     end
+    if (eb_model_events_pending(env.sb.model) > 0)
+      fail($sformatf(
+          "%0d events still pending %0d cycles into the drain",
+          eb_model_events_pending(env.sb.model),
+          waited
+      ));
     env.wait_cycles(200);
   endtask
 
@@ -945,6 +951,7 @@ class eb_test_pedestal extends eb_test_base;
       env.read(channel_address(4 * i + 1, WORD_CH_STATUS), value);
       status.read_pedestals(6);
     end
+    status.backlog();
     status.spy_capture(24);
     // drop the software mask and the delays again at one boundary
     for (int g = 0; g < 15 * knobs.num_slices; g++)
