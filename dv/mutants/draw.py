@@ -77,6 +77,21 @@ DRAWS = [
             "top": {"test": "top_smoke_small", "files": ["rtl/eb_top.v"]},
         },
     },
+    {
+        "draw": 3,
+        "seed": "eyebright-ppr mutants draw 3",
+        "control": 4,
+        "datapath": 4,
+        "units": {
+            "chan_cfg": {"test": "satdecide", "files": ["rtl/eb_chan_cfg.v"]},
+            "event_pack": {"test": "readout", "files": ["rtl/eb_event_pack.v"]},
+            "pipe_mem": {"test": "readout", "files": ["rtl/eb_pipe_mem.v"]},
+            "fir_multiply": {"test": "fir", "files": ["rtl/eb_fir_multiply.v"]},
+            "frame_lane": {"test": "frame_large", "files": ["rtl/eb_frame_lane.v"]},
+            "tag_chain": {"test": "top_smoke_small", "files": ["rtl/eb_tag_chain.v"]},
+            "timing_tp": {"test": "timing", "files": ["rtl/eb_timing_tp.v"]},
+        },
+    },
 ]
 
 
