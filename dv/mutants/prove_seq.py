@@ -131,10 +131,15 @@ def main():
     with open(os.path.join(work, "wrapper.sv"), "w") as handle:
         handle.write("\n".join(wrapper) + "\n")
 
+    # Register correspondence runs ahead of the property engine and merges the
+    # registers that hold equal values in both copies. The second pass, with
+    # six frames of induction, also merges those that differ only for a few
+    # cycles after reset. Without it the property engine was seen to stall on
+    # the two copies of a multiplier.
     with open(os.path.join(work, "equal.sby"), "w") as handle:
         handle.write(
             "[options]\nmode prove\nmulticlock off\n\n"
-            "[engines]\nabc pdr\n\n"
+            "[engines]\nabc scorr; scorr -F 6; pdr\n\n"
             "[script]\nread_rtlil miter.il\nread_verilog -formal wrapper.sv\nprep -top wrapper\n\n"
             f"[files]\n{work}/miter.il\n{work}/wrapper.sv\n"
         )
