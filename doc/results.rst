@@ -620,8 +620,8 @@ Verification runs
    * - ``make formal``
      - 15 checks pass
    * - ``make mutants``
-     - 60 rows: 49 killed, 9 proved equivalent (1 by eqy, 8 by a miter proof
-       from reset), 2 waived with reasons
+     - 68 rows: 55 killed, 11 proved equivalent (1 by eqy, 10 by a miter
+       proof from reset), 2 waived with reasons
 
 IV-02 is proved without a bound across the readout in two halves, the accept
 queue and copy engine (``formal.eb_readout_front.prove``, 33 s) and the output
@@ -634,30 +634,107 @@ minutes, so it is not part of ``make formal``. The ECR wrap check of the accept
 queue passes since runs check the event number. Times are wall times of one
 ``make formal`` run with two checks at a time on a loaded machine.
 
-The table holds two draws of 30 rows, each half in control logic. The first
-draw covers the units whose tests passed first. The second covers the readout,
-identification, calibration, spy, playback, slice and top files, which hold
-about as many RTL lines (4,162) as the files of the first draw (4,042), so it
-has the same size. Its rows are spread over the units in proportion to their
-candidate lines, with at least one row for every unit.
+The table holds three draws. The first two have 30 rows each, half in control
+logic. The first draw covers the units whose tests passed first. The second
+covers the readout, identification, calibration, spy, playback, slice and top
+files, which hold about as many RTL lines (4,162) as the files of the first
+draw (4,042), so it has the same size. In both, the rows are spread over the
+units in proportion to their candidate lines, with at least one row for every
+unit.
+
+Seven files were in those draws but got no row: ``eb_chan_cfg``,
+``eb_event_pack``, ``eb_pipe_mem``, ``eb_fir_multiply``, ``eb_frame_lane``,
+``eb_tag_chain`` and ``eb_timing_tp``. The third draw makes each of them a unit
+of its own, so each gets at least one row. Together they hold 609 lines, which
+at the density of the earlier draws would give 4 or 5 rows. We drew 8, the
+smallest even count that gives every file a row, 4 of them in control logic.
+Each row runs the test that exercises its file: ``satdecide``, ``readout``
+(two files), ``fir``, ``frame_large``, ``top_smoke_small`` for the tag chain,
+which only ``eb_top`` instantiates, and ``timing``. Six of the 8 are killed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Fault
+     - Outcome
+   * - m61
+     - ``eb_chan_cfg``
+     - write condition inverted
+     - killed by ``satdecide``
+   * - m62
+     - ``eb_event_pack``
+     - FIFO count reset to 7
+     - killed by ``readout`` (TVALID high after reset)
+   * - m63
+     - ``eb_event_pack``
+     - TDATA stuck at zero
+     - killed by ``readout``
+   * - m64
+     - ``eb_pipe_mem``
+     - sample index stuck at zero
+     - killed by ``readout`` (read and write of one RAM word in a cycle)
+   * - m65
+     - ``eb_fir_multiply``
+     - low half product reset to ones
+     - equivalent, miter on ``eb_fir``
+   * - m66
+     - ``eb_frame_lane``
+     - ones shifted into the payload register
+     - equivalent, miter on ``eb_top``
+   * - m67
+     - ``eb_tag_chain``
+     - chain reset to ones
+     - killed by ``top_smoke_small`` (valid tag with phase 15)
+   * - m68
+     - ``eb_timing_tp``
+     - test-pulse flag stuck at zero
+     - killed by ``timing``
 
 eqy proved m46 equivalent: the arm that it changes is taken only when the veto
-counter is already zero. Every other equivalent mutant changes a reset value,
-and those are never left to eqy, because eqy passed m49 although the output of
-``eb_decide`` then differs two cycles after reset. They are proved with a
-sequential miter from a common reset in SymbiYosys
-(``dv/mutants/prove_seq.py``). m22, m23 and m26 need only their own module. m49,
-m51 and m59 fail the miter on their own module, because the changed value
-reaches its outputs, and m48 and m50 change the same pipeline as m49. Only the
-chip around the module hides them: the tag chain holds the valid bits low after
-reset, and the register file takes read data only late in a read. For these,
-``dv/mutants/scopes.tsv`` names ``eb_top`` of the small build as the top, keeps
-the units that matter whole and cuts every other one, comparing its inputs and
-sharing its outputs. In such a proof the registers without a reset start at zero
-in both copies, which is a narrower claim than equality from any common start
-state. A mutant that does show (``dec_mid`` inverted in ``eb_decide``, and the
-read data of a slice inverted) fails these proofs with a counterexample. mcy is
-not installed here.
+counter is already zero. The other ten are proved with a sequential miter from
+a common reset in SymbiYosys (``dv/mutants/prove_seq.py``). Nine of them change
+a reset value, which is never left to eqy, because eqy passed m49 although the
+output of ``eb_decide`` then differs two cycles after reset, and eqy does not
+prove m66. m22 and m23 need only their own module, and m26
+the unit around it (``eb_align``). m49, m51 and m59 fail the miter on their own
+module, because the changed value reaches its outputs, and m48 and m50 change
+the same pipeline as m49. Only the chip around the module hides them: the tag
+chain holds the valid bits low after reset, and the register file takes read
+data only late in a read. For these, ``dv/mutants/scopes.tsv`` names ``eb_top``
+of the small build as the top, keeps the units that matter whole and cuts every
+other one, comparing its inputs and sharing its outputs. In such a proof the
+registers without a reset start at zero in both copies, which is a narrower
+claim than equality from any common start state. A mutant that does show
+(``dec_mid`` inverted in ``eb_decide``, and the read data of a slice inverted)
+fails these proofs with a counterexample. mcy is not installed here.
+
+The reset tree must be among the kept units. Once the units took their resets
+from ``eb_reset_tree``, the scope proofs of m49, m50 and m59 failed with a
+counterexample in which the cut tree held some units in reset and let others
+run, and the one of m51 gave no answer within its 20 minutes. With the tree
+kept, all five pass again.
+
+m65 makes the first product after reset -1 instead of 0. Every other pipeline
+register of ``eb_fir`` is zero then, so the five taps add up to -5, and the clip
+gives the same 0 as the original. The miter on ``eb_fir`` lets the two copies
+start from different values before the first reset, and it gave no answer in
+15 minutes, so m65 is proved from a zero start like the scope rows, with
+``eb_fir`` as its top. m66 changes only bits that the lane never reads while the
+frame has its 15 phases. On ``eb_frame`` alone the phase is a free input, so the
+proof runs on ``eb_top`` with the reset tree, the timing unit and the frame
+kept.
+
+The miter proofs first merge the registers that hold equal values in both
+copies (register correspondence in ABC, once plain and once with six frames of
+induction) and then run the property engine on what is left. With the property
+engine alone, m65 gave no answer from a zero start in 25 minutes and m66 took
+22 minutes on a loaded machine. With the merge, in the ``make mutants`` run of
+the table above, they took 122 s and 148 s, and the other scope proofs 12 to
+86 s. Every earlier equivalent row
+passes with the merge as well, and the cut reset tree of m49 still gives its
+counterexample.
 
 Known issues
 ------------
@@ -697,10 +774,9 @@ Known issues
    * - Readout rate at small windows
      - Without zero suppression, windows of 1 and 2 samples send 0.5 and 0.75
        beats per cycle, because the record stage makes one record per cycle.
-   * - Files without mutant rows
-     - ``eb_chan_cfg``, ``eb_event_pack``, ``eb_pipe_mem``, ``eb_fir_multiply``,
-       ``eb_frame_lane``, ``eb_tag_chain`` and ``eb_timing_tp`` were in a draw
-       but no line of theirs was picked.
+   * - ``eb_reset_tree`` has no mutant row
+     - The reset tree came after the first two draws, and the third draw only
+       covers the seven files that those draws left without a row.
    * - CI takes longer than half an hour
      - One ``.ci/run`` of ``make lint test test-second elab coverage formal
        mutants`` took 2,488 s on an 8-core machine with nothing else running.

@@ -431,6 +431,34 @@ The simulation checker (``dv/sva/eb_readout_order_checker.sv``) states the
 same properties for every accept and every descriptor, against lists of the
 stamps in flight.
 
+Mutants
+~~~~~~~
+
+``make mutants`` checks that the tests catch deliberate faults. Each row of
+``dv/mutants/mutants.tsv`` is a one-line change to an RTL file, given as old
+and new text with the test that must catch it. ``dv/mutants/run.sh`` plants one
+row at a time in a copy of ``rtl/`` under the build folder, never in the
+product, and runs the row's test on that copy. A row passes when its test fails
+there and passes on an unchanged copy, or when the mutant is proved equal to
+the original. A survivor gets a sharper test or such a proof, and at most two
+rows in the whole table may be waived, each with its reason in
+``dv/mutants/waivers.tsv``.
+
+``dv/mutants/draw.py`` draws the lines with ``shuf`` from a seed of its own for
+each draw, half of them in control logic, and gives every unit of the draw at
+least one row. Each fault comes from a fixed list of operators: inverted
+condition, swapped comparison or logic operator, swapped ternary arms, dropped
+negation, changed reset value or constant, and stuck at zero. The table is
+committed before any of its rows runs. A row leaves it only if it no longer
+builds or its line is gone, and a later draw only adds rows.
+
+A mutant is proved equal in one of three ways. eqy matches the registers of
+both copies by name, but it is never used for a changed reset value. A
+sequential miter from a common reset (``dv/mutants/prove_seq.py``) compares the
+mutated module, and then the unit under test. Where only the chip around the
+unit hides the change, ``dv/mutants/scopes.tsv`` gives a larger top, the units
+kept whole and the reason, and every other unit is cut.
+
 Cover points
 ------------
 

@@ -89,7 +89,7 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Clock | 600 MHz at the ASAP7 slow corner | every unit of the top laid out, routed with no DRC violation and met at both corners; synthesis met on the small build (1 ps) and missed by 6 ps on the large build | `make pnr`, `make synth` |
 | Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 42 of 42 cover points hit | `make coverage` |
 | Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved; the readout order without a bound in two halves that meet at the descriptor FIFO; 15 checks pass | `make formal` |
-| Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 60 rows in two draws: 49 killed, 9 proved equivalent, 2 waived | `make mutants` |
+| Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 68 rows in three draws (30, 30 and 8): 55 killed, 11 proved equivalent, 2 waived | `make mutants` |
 
 ## Known issues
 
@@ -101,6 +101,6 @@ counted, only past the specification's overflow limit of 64 waiting runs; the
 small-build busy runs (`random_busy_small`, `pedestal_busy_small`) never get to
 compare busy high; a bunch-pattern read in the commit hold-off holds its
 response where the model holds its address (`pattern_read_holdoff_*`); some
-status timing is left open by the interface; seven small RTL files have no
-mutant row. The block is laid out unit by unit from one config and SDC, because
+status timing is left open by the interface; the reset tree has no mutant
+row. The block is laid out unit by unit from one config and SDC, because
 the small build is far past 40,000 cells.
