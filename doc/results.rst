@@ -774,8 +774,9 @@ The miter proofs first merge the registers that hold equal values in both
 copies (register correspondence in ABC, once plain and once with six frames of
 induction) and then run the property engine on what is left. With the property
 engine alone, m65 gave no answer from a zero start in 25 minutes and m66 took
-22 minutes on a loaded machine. With the merge they took 131 s and 173 s, and
-the other scope proofs 12 to 103 s. Every earlier equivalent row
+22 minutes on a loaded machine. With the merge, in one ``make mutants`` run
+of the table, they took 122 s and 148 s, and the other scope proofs 12 to
+86 s. Every earlier equivalent row
 passes with the merge as well, and the cut reset tree of m49 still gives its
 counterexample.
 
