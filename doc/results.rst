@@ -18,7 +18,7 @@ Summary
 -------
 
 The figures below come from Verilator 5.052 runs with seed 1, started through
-the make rules of the test list.
+the make rules of the test list, in one ``.ci/run`` of the release RTL.
 
 .. list-table::
    :header-rows: 1
@@ -44,18 +44,18 @@ the make rules of the test list.
      - ``throughput_small``
    * - PF-02 throughput
      - as above
-     - 512 of 512 accepts out as events, none flagged, busy on 0 of 21,042
+     - 512 of 512 accepts out as events, none flagged, busy on 0 of 21,041
        crossings
      - large
      - ``throughput_large``
    * - PF-03 efficiency
      - at least 99.5 % of unsaturated pulses in the right crossing
-     - 99.933 % of 60,000 pulses
+     - 99.945 % of 60,000 pulses
      - small
      - ``efficiency_unsat_small``
    * - PF-03 efficiency
      - as above
-     - 99.935 % of 60,000 pulses
+     - 99.918 % of 60,000 pulses
      - large
      - ``efficiency_unsat_large``
    * - PF-04 efficiency
@@ -174,6 +174,12 @@ grid a pulse on the boundary is a coin toss and carries the weight of a whole
 grid step. Our first runs used a 0.25 ns grid that included the boundary, and
 PF-03 came out at 99.48 % on 6,000 pulses, almost all misses at exactly
 -12.5 ns.
+
+The tables from here to the end of this section come from the runs before the
+reset tree, which moved the start of the front end by two cycles and with it
+the noise and phases that each pulse draws. In the release run PF-03 gave
+99.945 % (59,967 of 60,000) on the small build and 99.918 % (59,951 of 60,000)
+on the large one, and PF-04 gave the same counts as below.
 
 .. list-table:: Headline figures, seed 1
    :header-rows: 1
@@ -352,6 +358,40 @@ other work, builds not included:
    * - ``cycle_counts``
      - 0 to 1 s
      - 2 to 3 s
+
+CI run time
+~~~~~~~~~~~
+
+One ``.ci/run`` on a clean clone of the release RTL, with an empty ``HOME``,
+took 867 s (14 min 27 s) on this 8-core machine with no other work running.
+The goals of ``make lint test test-second elab coverage formal mutants`` share
+one pool of job slots, so they overlap. Read from its log, each goal's last
+check ended this long after the checks started:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Goal
+     - Last check ended
+   * - ``lint``
+     - 35 s
+   * - ``elab``
+     - 5 s
+   * - ``test-second``
+     - 273 s
+   * - ``formal``
+     - 630 s
+   * - ``coverage``
+     - 789 s
+   * - ``test``
+     - 855 s
+   * - ``mutants``
+     - 861 s
+
+In that run two mutant rows (m14 and m15) failed because an edit of
+``eb_regs.v`` had moved their lines and their text is not unique in the file.
+Their line numbers now follow the edit, and both are killed again by
+``regs``. The run before the shared pool took 2,488 s.
 
 Implementation
 --------------
@@ -812,14 +852,6 @@ Known issues
    * - ``eb_reset_tree`` has no mutant row
      - The reset tree came after the first two draws, and the third draw only
        covers the seven files that those draws left without a row.
-   * - CI takes longer than half an hour
-     - One ``.ci/run`` of ``make lint test test-second elab coverage formal
-       mutants`` took 2,488 s on an 8-core machine with nothing else running.
-       Read from the log as it ran, lint, the tests, the second simulator,
-       elaboration and coverage together ended within 27 minutes, the formal
-       proofs took up to the 36th (the accept-queue order proof alone 456 s)
-       and the mutants the last 6. Every mutant row still builds its own
-       simulation.
    * - Thin layout margins
      - ``eb_slice`` meets hold at BC with 1.7 ps and ``eb_frame`` with 2.3 ps.
        ``eb_readout`` meets setup at WC only with a setup margin of 50 ps in
