@@ -6,6 +6,9 @@ identifies, calibrates and frames the samples of 240 channels (60 in the small
 build) at a fixed latency, and a triggered raw-sample readout ships a window of
 samples and results for every Level-1 accept.
 
+Release 1.0. The ID register reads version 1.0 (major 1,
+minor 0), and the `registers` test checks it.
+
 ```
  s_lane_data (16 lanes x 16 bit)
       |
@@ -45,6 +48,9 @@ samples and results for every Level-1 accept.
   queue and a 64-entry overflow-run FIFO that give every accept its own event
   in accept order up to one stated limit (LOST_COUNT counts beyond it),
   data-lost detection, zero suppression, AXI4-Stream with busy.
+- A reset tree of two register stages per unit. `rst_n` reaches only the
+  tree and the gates that close the transfer ports while a reset passes, and
+  the output lanes, `busy`, `irq` and `tp_fire` leave from registers.
 - AXI4-Lite register file with shadow registers committed at the orbit
   boundary, bunch-pattern RAM, test-pulse sequencer, spy and playback memories,
   per-channel rate meters. The C header is `sw/eb_regs.h`.
@@ -87,23 +93,23 @@ All figures are in `doc/results.rst`, with the test that measured each.
 |---|---|---|---|
 | Latency | ET within 8 crossings (120 cycles) of its peak sample's input word | at most 115 cycles, ET of crossing n always in the frame of crossing n (header at T0(n)+105), both builds | `make test` (`latency_small`, `latency_large`) |
 | Readout throughput | no accept lost, busy under 1 % of crossings | small 2,597 of 2,597 accepts, busy 0 %; large 512 of 512, busy 0 % | `make test` (`throughput_small`, `throughput_large`) |
-| Efficiency, unsaturated | at least 99.5 % | 99.933 % (small), 99.935 % (large) | `make test` (`efficiency_unsat_*`) |
+| Efficiency, unsaturated | at least 99.5 % | 99.945 % (small), 99.918 % (large) | `make test` (`efficiency_unsat_*`) |
 | Efficiency, saturated | at least 99 % | 99.485 % (small), 99.470 % (large) | `make test` (`efficiency_sat_*`) |
-| Clock | 600 MHz at the ASAP7 slow corner | all 15 units of the top laid out, routed with no DRC violation and met at both corners (worst 60.7 ps setup at WC, 2.3 ps hold at BC), each proved equal to its RTL; synthesis met on the small build (1 ps) and missed by 1 ps on the large build | `make pnr`, `make synth` |
+| Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds (large 0.5 ps, small 1.4 ps); all 15 units of the top laid out, routed with no DRC violation and met at both corners (worst 104.0 ps setup at WC, 1.7 ps hold at BC), each proved equal to its RTL, every reset run passing | `make synth`, `make pnr` |
 | Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 42 of 42 cover points hit | `make coverage` |
 | Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved; the readout order without a bound in two halves that meet at the descriptor FIFO; 15 checks pass | `make formal` |
-| Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 60 rows in two draws: 49 killed, 9 proved equivalent, 2 waived | `make mutants` |
+| Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 67 rows in three draws: 54 killed, 11 proved equivalent, 2 waived | `make mutants` |
 
 ## Known issues
 
-The full list, with reasons, is in `doc/results.rst` (Known issues). In short:
-the latency is identical for every channel in crossings but not in cycles
-(95 to 115, fixed per channel); the large build misses the clock in synthesis
-by 1 ps on the final adder of the filter; an accept is lost, and
-counted, only past the specification's overflow limit of 64 waiting runs; the
-small-build busy runs (`random_busy_small`, `pedestal_busy_small`) never get to
-compare busy high; a bunch-pattern read in the commit hold-off holds its
-response where the model holds its address (`pattern_read_holdoff_*`); some
-status timing is left open by the interface; seven small RTL files have no
-mutant row. The block is laid out unit by unit from one config and SDC, because
-the small build is far past 40,000 cells.
+The full list, with reasons, is in `doc/results.rst` (Known issues). None of
+them is a failing test, a hang, data corruption or a missing feature. In short:
+the latency is identical for every channel in crossings but not in cycles (95
+to 115, fixed per channel); an accept is lost, and counted, only past the
+specification's overflow limit of 64 waiting runs; some status timing is left
+open by the interface, so the model accepts a window there; windows of 1 and 2
+samples without zero suppression leave at under one beat per cycle; the layout
+margins of `eb_slice`, `eb_frame` and `eb_readout` are thin; coverage is
+measured on the small build; the new reset tree has no mutant row yet. The
+block is laid out unit by unit from one config and SDC, because the small build
+is far past 40,000 cells.
