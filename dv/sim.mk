@@ -19,11 +19,11 @@ SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
 SIM_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 
 # Builds are compiled at -O1, in eight groups of files. At -Os the large
-# builds took three to four times the CPU (gcc spent four minutes on one
-# sequential block of eb_top_smoke_tb) and their tests ran no faster. Each
-# group loads the headers of the whole design once, so ungrouped files
-# doubled the compile of tb_large, and far fewer groups leave a large build
-# little to run in parallel.
+# build of eb_top_smoke_tb took four times the CPU (gcc spent four minutes on
+# one sequential block) and the tests ran no faster. Each group loads the
+# headers of the whole design once, so ungrouped files doubled the compile
+# of tb_large, and far fewer groups leave a large build little to run in
+# parallel.
 SIM_OPT ?= -O1
 SIM_OUTPUT_GROUPS ?= 8
 SIM_FLAGS += -MAKEFLAGS OPT_FAST=$(SIM_OPT) --output-groups $(SIM_OUTPUT_GROUPS)
