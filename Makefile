@@ -24,9 +24,8 @@ CHECK_UNITS := $(if $(TOP_PRESENT),$(BUILDS),$(RTL_MODULES))
 check_top = $(if $(build_params.$(1)),$(TOP),$(1))
 check_params = $(build_params.$(1))
 
-# The check goals given together share one pool of $(JOBS) job slots. One
-# sub-make runs every check of every goal, the longest first, and then the
-# goals print their summaries in the order given.
+# The check goals given together run their checks side by side in one pool
+# of $(JOBS) job slots, and then print their summaries in the order given.
 ifeq ($(MAKELEVEL),0)
 .NOTPARALLEL:
 endif
