@@ -391,7 +391,7 @@ check ended this long after the checks started:
 In that run two mutant rows (m14 and m15) failed because an edit of
 ``eb_regs.v`` had moved their lines and their text is not unique in the file.
 Their line numbers now follow the edit, and both are killed again by
-``regs``. A second ``.ci/run`` on a clean clone of the final commit passed
+``regs``. A second ``.ci/run`` on a clean clone, with the code of this release, passed
 every goal (67 mutant rows among them) in 1,037 s, while another run of the
 same checks shared the machine for most of that time. The run before the
 shared pool took 2,488 s.
