@@ -218,6 +218,14 @@ plant() {
   echo "$line"
 }
 
+# A copy's compiled model takes 150 to 250 MB and is of no use once its
+# outcome is written; the logs stay for reading.
+trim_build() {
+  local dir=$1
+  [ -d "$dir/build/sim" ] || return 0
+  find "$dir/build/sim" -type f ! -name '*.log' -delete
+}
+
 run_mutant() {
   local id=$1
   local dir="$out/$id"
@@ -277,6 +285,7 @@ run_mutant() {
     *) outcome=$result ;;
   esac
   echo "$outcome$moved" > "$dir/outcome"
+  trim_build "$dir"
 }
 
 run_baseline() {
@@ -286,6 +295,7 @@ run_baseline() {
   prepare_tree "$dir"
   run_test "$dir" "$test"
   judge "$dir" "$test" > "$dir/outcome"
+  trim_build "$dir"
 }
 
 waiver_of() {
