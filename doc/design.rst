@@ -68,6 +68,12 @@ Units
    * - ``eb_regs``
      - chip
      - AXI4-Lite, global registers, configuration bus, status, rate meters
+   * - ``eb_bunch_ped``
+     - slice
+     - bunch-position correction table, apply and installed bits
+   * - ``eb_bunch_learn``
+     - chip
+     - learning of the correction tables, accumulator, discards
    * - ``eb_reset_tree``
      - chip
      - reset branches of the units, gate of the transfer ports
@@ -195,6 +201,126 @@ Each slice sends its sample word at offset 24 and its result word and tower ET
 at offset 79 to the chip-level units. In a given cycle every slice presents the
 same channel slot ``c``, so the chip units see global channels ``15s + c`` for
 all ``s`` together.
+
+Bunch-position correction
+-------------------------
+
+Two units carry the correction. ``eb_bunch_ped`` sits in every slice beside the
+filter and holds that slice's table, its apply and installed bits and the
+memory ports. ``eb_bunch_learn`` sits at chip level and owns the accumulator
+and the learning sequence. The filter keeps its six stages, so the frame
+timing does not change.
+
+Where the subtract sits
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The correction enters the filter as ``-corr * 2^drop`` in the stage-4 pair sum,
+next to ``a0`` and ``a1``. An arithmetic shift is a floor division, so
+``(T - corr * 2^drop) >>> drop`` equals ``(T >>> drop) - corr`` exactly, and the
+stage-6 clip of the corrected total gives ``clip(s - corr)``. The uncorrected
+total is added beside it in stage 5, and stage 6 also clamps its shifted value
+to 13 bits for learning (``fir_s``). The corrected total needs 29 bits
+(``EB_CSUM_W``), because ``corr * 2^15`` alone reaches 2^27.
+
+``eb_fir`` registers ``corr << drop`` from ``corr``, which ``eb_bunch_ped``
+presents at offset 56 (the cycle of the second multiply stage). Next to the
+mask history, the filter keeps a taint history: a sample is tainted when it is
+masked, belongs to a test-pulse crossing (tag bit at offset 24) or came from the
+playback memory (``pb_played`` at offset 24). ``fir_t5`` is the OR over the
+five inputs of ``y[n]``, like ``fir_m5``.
+
+Table memories
+~~~~~~~~~~~~~~
+
+A column ``j`` of ``eb_bunch_ped`` holds channels ``3j`` to ``3j+2`` as the
+13-bit slots 12:0, 25:13 and 38:26 of a 39-bit word, in one ``eb_ram_1p`` of
+4,096 words, which the wrapper builds from two ``fakeram7_2048x39`` macros
+(bank by bit 11 of the crossing number). Each column is one port with its own
+sequencer. In each crossing the sequencer reads the word of the coming
+crossing for the application (for column ``j`` in the cycle at offset
+``52 + 3j`` of channel 0, so that the three corrections are ready at offset 56
+of channels ``3j`` to ``3j+2``), then serves at most one install
+read-modify-write and then at most one software access, each in fixed cycles
+of the crossing. A read-modify-write finishes before the next one starts, so
+two writes to one word never overwrite each other.
+
+Channel setup changes
+~~~~~~~~~~~~~~~~~~~~~
+
+``eb_align``, ``eb_ped`` and ``eb_fir`` each report a commit that changes a
+channel's setup with a one-cycle ``setup_changed`` pulse and the channel number
+``setup_channel``, in the cycle after the commit of that channel (offsets 21,
+23 and 25 of crossing ``B``). ``eb_bunch_ped`` collects them and acts at its
+own boundary point, offset 50 of channel 0 of crossing ``B``, when every
+report of that commit is in: it works out the new installed bit of every
+channel (clears first, then a finished install or an armed install command)
+and reports to the engine whether the collecting or the installing channel had
+its setup changed at ``B``. Each channel switches to its new installed and
+apply bits at its own phase, so that ``y[B-1]`` still uses the old ones and
+``y[B]`` the new.
+
+Learning engine
+~~~~~~~~~~~~~~~
+
+The slices present the learning channel's ``fir_s`` and ``fir_t5`` at offset
+61 (``learn_s``, ``learn_taint``, ``learn_strobe``) and zero in every other
+cycle, so ``eb_top`` ORs them over the slices. ``eb_bunch_learn`` registers the
+OR and works at offset 62. It keeps one sum per crossing number (25 bits in a
+39-bit word of an ``eb_ram_1p`` of 4,096 words, two ``fakeram7_2048x39``), read
+and written once per crossing. Its boundary decision is made at offset 62 of
+channel 0, after it has the slices' setup reports and its snapshot of
+``LEARN_CONFIG`` and ``LEARN_MASK`` (taken at offset 41). The search for the
+next channel runs over the 240 mask bits in registered steps between the
+snapshot and the decision.
+
+In an install orbit the engine sends, for each crossing ``x``, one install
+write with the rounded mean to every slice (``install_write``,
+``install_crossing``, ``install_value``). The slice that holds the installing
+channel performs it in the next crossing, after its application read of ``x``.
+The engine marks the start of an install orbit with ``install_start``, and the
+slice arms a pending install that its next boundary point turns into the
+installed bit unless a clear wins.
+
+Interfaces
+~~~~~~~~~~
+
+.. list-table:: Engine to slices (from registers of ``eb_bunch_learn``)
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``learn_valid``, ``learn_slice[3:0]``, ``learn_channel[3:0]``
+     - channel of the gate collecting
+   * - ``install_start``, ``install_slice[3:0]``, ``install_channel[3:0]``
+     - one-cycle pulse at the start of an install orbit; the fields hold the
+       installing channel until the next pulse
+   * - ``install_write``, ``install_crossing[11:0]``, ``install_value[12:0]``
+     - one install write of the installing channel
+
+.. list-table:: Slice to engine (zero when idle, ORed in ``eb_top``)
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``learn_strobe``, ``learn_s[12:0]``, ``learn_taint``
+     - offset 61 of the learning channel
+   * - ``gate_changed``, ``install_changed``
+     - one-cycle pulses, setup of the collecting or installing channel changed
+       at the boundary, before offset 58 of channel 0
+
+.. list-table:: Table port from ``eb_regs`` to the slices
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``table_req``
+     - one-cycle request, at most one outstanding
+   * - ``table_write``, ``table_slice[3:0]``, ``table_channel[3:0]``,
+       ``table_crossing[11:0]``, ``table_wdata[12:0]``, ``table_wmask[12:0]``
+     - the access, held with the request
+   * - ``table_ack``, ``table_rdata[12:0]``
+     - one-cycle answer of the addressed slice (read data or write
+       acknowledgement), zero elsewhere, ORed and registered in ``eb_top``
 
 Reset
 -----

@@ -406,8 +406,10 @@ Filter
 
 ``y[n] = a0*d[n+2] + a1*d[n+1] + a2*d[n] + a3*d[n-1] + a4*d[n-2]``, with signed
 10-bit coefficients, summed exactly (28 bits), then shifted right arithmetically
-by ``drop`` (0 to 15) and clipped to 0..65535. So ``y[n]`` equals
-``scipy.signal.lfilter([a0, a1, a2, a3, a4], 1, d)[n + 2]`` before the shift.
+by ``drop`` (0 to 15), which gives ``s[n]``, corrected for the bunch position
+(see Bunch-position correction) and clipped to 0..65535. So ``s[n]`` equals
+``scipy.signal.lfilter([a0, a1, a2, a3, a4], 1, d)[n + 2]`` shifted by
+``drop``, and with no correction applied ``y[n] = clip(s[n], 0, 65535)``.
 The filter also passes ``m5[n]``, set when any of ``mask[n-2]`` to ``mask[n+2]``
 is set.
 
@@ -519,6 +521,176 @@ Jet element ``k`` is the sum of the tower ETs of global channels ``4k`` to
 total is the sum of all jet elements (24 bits), and it is 0xFFFFFF when any jet
 element is 4095.
 
+Bunch-position correction
+-------------------------
+
+Pile-up from neighbouring bunches moves the baseline of the filter output by an
+amount that depends on where a crossing sits in its bunch train, and the pattern
+repeats every orbit. The block can learn, for every channel and every crossing
+number, the mean filter sum over ``2^k`` orbits and subtract it from the filter
+output. The tracker of the Pedestal section is not changed by this.
+
+Correction
+~~~~~~~~~~
+
+Let ``s[n]`` be the filter sum of the Filter section after the drop shift and
+before the clip (a signed value). The filter output is
+
+``y[n] = clip(s[n] - corr[c][n], 0, 65535)``
+
+where ``corr[c][n]`` is the table entry of channel ``c`` at crossing number
+``n`` (a signed 13-bit value, -4096 to 4095) when both the channel's apply bit
+and its installed bit are set for ``y[n]``, and 0 otherwise. Everything that
+reads ``y`` (peak finder, ranges, calibration, sums, frames, result words, rate
+meters) sees the corrected value. Raw samples in readout, spy and sample words
+are not changed. The frame timing of the Fixed latency section does not change.
+
+Each slice holds a table of 15 channels by 4,096 crossing numbers. Entries never
+written since power-up are undefined, and reset does not clear the table. This
+is why the installed bit gates the correction.
+
+The apply bit is ``BUNCH.apply`` of the channel block, a shadow bit. The
+installed bit is read-only (``BUNCH.installed``) and changes only at orbit
+boundaries. For a boundary at crossing ``B`` (a crossing 0, whether it follows
+the last crossing of the orbit or was forced by a BCR) the bits that hold for
+``y[B]``, ``y[B+1]`` and on are decided as follows:
+
+#. Every installed bit is cleared when the crossing numbers restart at ``B``:
+   a BCR realigned the crossing counter to make ``B`` (the first BCR after reset
+   when it changes the phase or crossing, or a later BCR that sets the crossing
+   error flag), or a commit at ``B`` changes the orbit length.
+#. The installed bit of channel ``c`` is cleared when a commit at ``B`` changes
+   any of the channel's coefficients ``a0`` to ``a4``, its drop count, its coarse
+   delay or its pedestal set-up (``PED_CONFIG`` or a committed ``PED_LOAD``).
+   A commit that writes the values already in force changes nothing.
+#. Otherwise the installed bit is set when a learning install of the channel
+   finishes at ``B``, or when ``BUNCH.install`` was armed and a commit happens
+   at ``B``.
+
+A clear always wins over a set at the same boundary. Reset clears every
+installed bit, apply bit and armed install command. A committed apply bit also
+holds from ``y[B]`` on. Note that a new coefficient set reaches ``y[B-2]`` and
+``y[B-1]`` (see Commit) while the old installed bit still holds for them.
+
+Learning
+~~~~~~~~
+
+One learning engine serves the whole block. It learns one channel at a time,
+visiting the channels whose ``LEARN_MASK`` bit is set in ascending order of the
+channel number ``g = 15*slice + c``, wrapping after the last one. It starts
+from the channel after the one it visited last (channel 0 after reset). It idles
+when ``LEARN_CONFIG.enable`` is clear or no mask bit is set.
+
+The engine works on the filter output of the learning channel, orbit by orbit.
+We call the orbit that starts with ``y[B]`` (``B`` a boundary as above) the
+orbit of ``B``. For each ``y[x]`` the engine takes
+
+``v[x] = max(-4096, min(4095, s[x]))``
+
+that is, the uncorrected and unclipped sum clamped to the table's range.
+
+A gate of channel ``g`` starts at a boundary and lasts ``2^k`` orbits, with
+``k = LEARN_CONFIG.k`` (values above 12 act as 12) taken when the gate starts.
+In the first orbit of the gate the accumulator entry of crossing number ``x``
+is set to ``v[x]``, in the later orbits ``v[x]`` is added to it. The orbit that
+follows the gate is its install orbit. In it, for each ``y[x]``, the entry
+``(g, x)`` of the table is written with
+
+``mean[x] = (sum[x] + 2^(k-1)) >>> k`` (``sum[x]`` for ``k = 0``)
+
+(an arithmetic shift, so halves round up). The write of ``(g, x)`` lands after
+the table was read for ``y[x]`` of the install orbit and before it is read for
+``y[x]`` of the next orbit, so the whole new table holds from the boundary that
+ends the install orbit. At that boundary the install finishes and sets the
+channel's installed bit (rule 3 above). Entries of crossing numbers at or above
+the orbit length are not written.
+
+The install orbit of one gate is the first orbit of the next gate, which
+starts at the same boundary with the next channel, so learning has no gap. With
+a single mask bit set the engine relearns the same channel while it installs.
+
+The engine looks at ``LEARN_CONFIG`` and ``LEARN_MASK`` once per boundary ``B``,
+with the values written by AXI4-Lite handshakes that completed in cycle
+``T0(B) + 40`` or earlier.
+
+Discards
+~~~~~~~~
+
+A gate is discarded when one of the following happens. The channel's table is
+not written further, its install does not finish, the discard counter
+(``DISCARD_COUNT``) counts one and ``STICKY.learn_discard`` is set. The next
+gate then starts with the next channel at the boundary named in the table.
+
+.. list-table:: Discard conditions of a gate of channel ``g`` started at boundary ``G``
+   :header-rows: 1
+
+   * - Condition
+     - Window
+     - Next gate starts at
+   * - Crossing numbers restart (rule 1 above)
+     - any boundary after ``G``, up to the one that ends the install orbit
+     - that boundary
+   * - Setup of ``g`` changed (rule 2 above)
+     - any boundary after ``G``, up to the one that ends the install orbit
+     - that boundary
+   * - ``y[x]`` of ``g`` whose five input samples ``d[x-2]`` to ``d[x+2]``
+       include a masked sample, a sample of a test-pulse crossing or a sample
+       taken from the playback memory
+     - ``y`` of the ``2^k`` orbits of the gate
+     - the next boundary
+   * - ``LEARN_CONFIG.enable`` clear or mask bit of ``g`` clear, as the engine
+       looks at them
+     - boundaries after ``G``, up to the one that ends the gate
+     - that boundary (the engine idles if none is left)
+
+A boundary at which crossing numbers restart discards both a gate that is
+installing and the gate that started with its install orbit, so it can count two
+discards. A gate whose first orbit starts at such a boundary is not discarded
+by it. An install orbit is never stopped by the mask or enable bits, and the
+sample conditions do not apply to it. A discarded install orbit may have written
+some entries of the table, but the installed bit of its channel is then clear
+(rules 1 and 2), so these entries are never applied.
+
+The counters, ``LEARN_STATUS`` and ``STICKY.learn_discard`` change for a
+boundary ``B`` in cycles ``T0(B) + 60`` to ``T0(B) + 90``, so a read in those
+cycles may return the old or the new value. A discard caused by a sample is
+counted at the boundary that follows it, and an install at the boundary where
+it finishes.
+
+A test-pulse crossing is one whose frame header has the test-pulse flag. A
+sample is taken from the playback memory when playback is committed for the
+crossing of that sample.
+
+Software access
+~~~~~~~~~~~~~~~
+
+``TABLE_ADDR`` selects channel ``g`` and crossing number ``x``. A write of
+``TABLE_DATA`` writes bits 12:0 into entry ``(g, x)`` (byte strobe 0 covers
+bits 7:0 and strobe 1 bits 12:8), and a read returns the entry sign-extended to
+32 bits. When ``TABLE_ADDR.increment`` is set, every ``TABLE_DATA`` access
+increments ``x``, wrapping from 4095 to 0, and leaves ``g`` unchanged. A
+``TABLE_DATA`` access to a channel that the build does not have answers SLVERR
+and changes nothing.
+
+A table access waits for a free port cycle of the memory that holds the entry
+and is done within one crossing. The response of a ``TABLE_DATA`` write or read
+comes at most 32 cycles after its handshake (the later of AW and W for a write).
+A read returns the entry as it stands in some cycle between its AR handshake
+and its response. A write lands in some cycle between its handshake and its
+response, so a ``y[x]`` whose table read falls in between may see the old or
+the new value.
+
+Three channels share each memory word (channels ``3j`` to ``3j+2`` of a slice),
+so every write to an entry reads the word, changes 13 bits and writes it back.
+These read-modify-writes are done one at a time per word, so writes to
+different channels of one word never undo each other. When an install write and
+a software write of one entry wait in the same crossing, the install write is
+done first and the software value lands last.
+
+The install command arms setting the installed bit (write 1 to
+``BUNCH.install``). It reads 1 while armed and is consumed by the next commit,
+where rule 3 applies.
+
 Output frames
 -------------
 
@@ -619,6 +791,8 @@ Each function switches at a fixed crossing:
        booked keeps the delay it was booked with
    * - playback and spy settings
      - crossing ``B``
+   * - ``BUNCH.apply``, ``BUNCH.install``
+     - ``y[B]``
 
 Values already in the histories keep the settings they were computed with. So
 around a commit a few crossings mix old and new settings, and the reference model
@@ -981,8 +1155,8 @@ once.
      - STICKY
      - RW1C
      - 0 BCR phase error, 1 BCR crossing error, 2 accept overflow, 3 accept
-       lost, 4 data lost; 5 any lane error and 6 any channel error are read-only
-       summaries
+       lost, 4 data lost, 7 learning discard; 5 any lane error and 6 any
+       channel error are read-only summaries
    * - 0x0010
      - IRQ_ENABLE
      - RW live
@@ -1015,8 +1189,9 @@ once.
    * - 0x002C
      - LOST_COUNT
      - RO
-     - accepts lost, counted as they arrive (all four counters wrap at 2^32 and
-       are cleared by COMMAND bit 4)
+     - accepts lost, counted as they arrive (these four counters,
+       INSTALL_COUNT and DISCARD_COUNT wrap at 2^32 and are cleared by COMMAND
+       bit 4)
    * - 0x0040
      - ORBIT_LENGTH
      - RW shadow
@@ -1061,6 +1236,36 @@ once.
      - PLAYBACK_CONFIG
      - RW shadow
      - 0 enable, 12:8 length minus 1 (0)
+   * - 0x0070
+     - LEARN_CONFIG
+     - RW live
+     - 0 enable (0), 11:8 ``k`` (0), values above 12 act as 12
+   * - 0x0074
+     - LEARN_STATUS
+     - RO
+     - 0 a gate is collecting, 1 an install orbit runs, 15:8 channel ``g`` of
+       the collecting gate, 27:16 orbit within that gate (0 for the first)
+   * - 0x0078
+     - INSTALL_COUNT
+     - RO
+     - installs finished
+   * - 0x007C
+     - DISCARD_COUNT
+     - RO
+     - gates discarded
+   * - 0x0080
+     - TABLE_ADDR
+     - RW live
+     - 11:0 crossing number ``x`` (0), 23:16 channel ``g`` (0), 31 increment (0)
+   * - 0x0084
+     - TABLE_DATA
+     - RW
+     - 12:0 correction of entry ``(g, x)``, read sign-extended to 31:0
+   * - 0x00A0 + 4w
+     - LEARN_MASK
+     - RW live
+     - bit ``b`` selects channel ``32w + b`` for learning (0), ``w`` = 0 to 7;
+       bits of channels that the build does not have read 0
    * - 0x1000 to 0x11FC
      - BUNCH_PATTERN
      - RW shadow
@@ -1145,6 +1350,11 @@ block. Addresses of slices that the build does not have answer SLVERR.
      - ZS_THR
      - RW shadow
      - 13:0 (0)
+   * - 14
+     - BUNCH
+     - RW shadow
+     - 0 apply (0); 1 install, write 1 to arm, reads 1 while armed (0);
+       8 installed (RO)
    * - 15
      - CH_STATUS
      - RW1C live
@@ -1225,6 +1435,14 @@ Meeting requests
      - the new length applies from the commit orbit on
    * - Counter clear in the cycle of an increment
      - the counter reads 0 afterwards
+   * - Install write and software write of one table entry in one crossing
+     - install first, the software value lands last
+   * - Writes to different channels of one table word
+     - done one after the other, each keeps its own 13 bits
+   * - Installed bit cleared and set at one boundary
+     - cleared
+   * - ``LEARN_CONFIG`` or ``LEARN_MASK`` write near a boundary ``B``
+     - seen at ``B`` when its handshake is in cycle ``T0(B) + 40`` or earlier
    * - Bunch-pattern access in the last crossing of an orbit
      - from phase 8 of the last crossing the access waits for the boundary,
        so an access never straddles a bank swap
