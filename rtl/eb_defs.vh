@@ -34,6 +34,24 @@
 `define EB_TOTAL_W           24
 `define EB_TOTAL_MAX         24'hFFFFFF
 
+// Bunch-position correction
+`define EB_CORR_W            13
+`define EB_CORR_MIN          13'h1000
+`define EB_CORR_MAX          13'h0FFF
+`define EB_CSUM_W            29
+`define EB_BUNCH_COLUMNS     5
+`define EB_BUNCH_SLOTS       3
+`define EB_BUNCH_WORD_W      39
+`define EB_BUNCH_DEPTH       4096
+`define EB_BUNCH_ADDR_W      12
+`define EB_LEARN_K_W         4
+`define EB_LEARN_K_MAX       4'd12
+`define EB_ACC_W             25
+`define EB_CHANNEL_G_W       8
+`define EB_BUNCH_APPLY       0
+`define EB_BUNCH_INSTALL     1
+`define EB_BUNCH_INSTALLED   8
+
 // Pedestal tracker fixed point
 `define EB_PED_FRAC_W        8
 `define EB_PED_AVG_W         22
@@ -69,7 +87,7 @@
 `define EB_RESULT_SPARE      15
 
 // Timing tag, one per crossing, advanced one cycle per stage by the shared chain
-`define EB_TAG_W             34
+`define EB_TAG_W             35
 `define EB_TAG_PHASE         3:0
 `define EB_TAG_CROSSING      15:4
 `define EB_TAG_INDEX         27:16
@@ -79,11 +97,18 @@
 `define EB_TAG_TEST_PULSE    31
 `define EB_TAG_SYNC          32
 `define EB_TAG_VALID         33
+`define EB_TAG_RENUMBER      34
 
 // Pipeline offsets in cycles after the nominal arrival of word (n, c)
 `define EB_OFF_ALIGN_OUT     22
 `define EB_OFF_PED_OUT       24
+`define EB_OFF_CORR_IN       56
 `define EB_OFF_FIR_OUT       60
+`define EB_OFF_LEARN_OUT     61
+`define EB_OFF_LEARN         62
+`define EB_OFF_BUNCH_BOUNDARY 50
+`define EB_OFF_BUNCH_READ    52
+`define EB_OFF_LEARN_SNAPSHOT 41
 `define EB_OFF_ID_IN         76
 `define EB_OFF_DECIDE_OUT    78
 `define EB_OFF_RESULT_OUT    79
@@ -138,6 +163,7 @@
 `define EB_WORD_CAL          4'd11
 `define EB_WORD_NOISE_CUT    4'd12
 `define EB_WORD_ZS_THR       4'd13
+`define EB_WORD_BUNCH        4'd14
 `define EB_WORD_CH_STATUS    4'd15
 
 `define EB_WORD_LANE_STATUS  4'd0
@@ -168,5 +194,8 @@
 // AXI responses
 `define EB_RESP_OKAY         2'b00
 `define EB_RESP_SLVERR       2'b10
+
+// Sticky flags
+`define EB_STICKY_LEARN_DISCARD 7
 
 `endif

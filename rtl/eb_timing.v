@@ -78,6 +78,7 @@ module eb_timing (
   reg [`EB_ORBIT_COUNT_W-1:0] orbit_count_reg;
   reg sync_reg;
   reg orbit_start_reg;
+  reg renumber_reg;
   reg phase_error_reg;
   reg crossing_error_reg;
 
@@ -141,6 +142,19 @@ module eb_timing (
   wire commit_now = to_zero && commit_wanted && !pattern_busy_int && !write_busy && !holdoff_reg;
   wire load_globals = commit_reg && (phase_reg == {`EB_PHASE_W{1'b0}});
 
+  // crossing numbers restart: a BCR that moves the count, or a new orbit length
+  wire [`EB_CROSSING_W-1:0] orbit_last_shadow;
+  wire realign = (first_bcr || (later_bcr && phase_last)) && !(phase_last && crossing_last);
+  wire length_change = commit_now && (orbit_last_shadow != orbit_last_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      renumber_reg <= 1'b0;
+    end else if (crossing_start) begin
+      renumber_reg <= to_zero && (realign || length_change);
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       pending_reg <= 1'b0;
@@ -170,7 +184,7 @@ module eb_timing (
   wire [`EB_WINDOW_W-1:0] pre_shadow = (ro_pre > pre_limit) ? pre_limit : ro_pre;
   wire [`EB_RO_LATENCY_W-1:0] latency_shadow = (ro_latency < `EB_RO_LATENCY_MIN) ?
       `EB_RO_LATENCY_MIN : ((ro_latency > `EB_RO_LATENCY_MAX) ? `EB_RO_LATENCY_MAX : ro_latency);
-  wire [`EB_CROSSING_W-1:0] orbit_last_shadow = (orbit_length < `EB_ORBIT_LENGTH_MIN) ?
+  assign orbit_last_shadow = (orbit_length < `EB_ORBIT_LENGTH_MIN) ?
       `EB_ORBIT_LENGTH_MIN : orbit_length;
 
   // Active copies load at the end of phase 0 of the commit crossing. An accept
@@ -277,6 +291,7 @@ module eb_timing (
   assign tag_out[`EB_TAG_TEST_PULSE] = tp_flag;
   assign tag_out[`EB_TAG_SYNC] = sync_reg;
   assign tag_out[`EB_TAG_VALID] = rst_n;
+  assign tag_out[`EB_TAG_RENUMBER] = renumber_reg;
 
   // The framing loads its output words a cycle ahead, paced by this phase.
   assign phase_next = next_phase;
