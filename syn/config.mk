@@ -10,7 +10,7 @@ export SDC_FILE = $(abspath $(SYN_DIR)eb_top.sdc)
 export VERILOG_FILES ?= $(SYNTH_NETLIST_FILES)
 
 # RAM macros
-MACRO_NAMES := fakeregfile_128x64 fakeram7_256x256 fakeram7_256x32
+MACRO_NAMES := fakeregfile_128x64 fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_HOME)/asap7/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_HOME)/asap7/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

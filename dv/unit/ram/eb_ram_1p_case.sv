@@ -33,7 +33,20 @@ module eb_ram_1p_case #(
 
   // Name the mapping's own storage, so that a size built the other way does
   // not compile.
-  if (USE_MACRO && (WIDTH % 256 == 0)) begin : g_expect_wide
+  if (USE_MACRO && (WIDTH == 39)) begin : g_expect_deep
+    initial
+      $display(
+          "%m: %0d x %0d bits in %0d row(s) of %0d-bit macros",
+          DEPTH,
+          WIDTH,
+          $bits(
+              u_dut.g_deep_macro.rd_row_reg
+          ),
+          $bits(
+              u_dut.g_deep_macro.g_row[0].u_macro.rd_out
+          )
+      );
+  end else if (USE_MACRO && (WIDTH % 256 == 0)) begin : g_expect_wide
     initial
       $display(
           "%m: %0d x %0d bits in %0d row(s) of %0d-bit macros",

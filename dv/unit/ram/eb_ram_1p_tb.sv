@@ -1,7 +1,7 @@
 // Unit test of eb_ram_1p in flip-flop and macro mappings
 module eb_ram_1p_tb;
 
-  localparam int CASES = 7;
+  localparam int CASES = 8;
 
   logic             clk;
   logic [CASES-1:0] done;
@@ -85,6 +85,17 @@ module eb_ram_1p_tb;
       .clk   (clk),
       .done  (done[6]),
       .errors(errors[6])
+  );
+
+  // correction table and accumulator shape, two 2048x39 macros
+  eb_ram_1p_case #(
+      .DEPTH     (4096),
+      .WIDTH     (39),
+      .ADDR_WIDTH(12)
+  ) u_deep_table (
+      .clk   (clk),
+      .done  (done[7]),
+      .errors(errors[7])
   );
 
   initial begin
