@@ -30,6 +30,13 @@
 #define A_EVENT_COUNT 0x0028
 #define A_LOST_COUNT 0x002C
 #define A_GLOBAL_FIRST 0x0040
+#define A_LEARN_CONFIG 0x0070
+#define A_LEARN_STATUS 0x0074
+#define A_INSTALL_COUNT 0x0078
+#define A_DISCARD_COUNT 0x007C
+#define A_TABLE_ADDR 0x0080
+#define A_TABLE_DATA 0x0084
+#define A_LEARN_MASK 0x00A0
 #define A_PATTERN 0x1000
 #define A_RATE 0x3000
 #define A_CHANNEL 0x4000
@@ -78,12 +85,13 @@ enum {
     W_CAL = 11,
     W_NOISE_CUT = 12,
     W_ZS_THR = 13,
+    W_BUNCH = 14,
     W_CH_STATUS = 15
 };
 
 static const uint32_t channel_fields[16] = {
     0x0000010F, 0x0001FF07, 0x00003FFF, 0, 0, 0x03FF03FF, 0x03FF03FF, 0x000F03FF,
-    0x0000FFFF, 0x3FFF3FFF, 0xFFFFFFFF, 0x0FFFFFFF, 0x000003FF, 0x00003FFF, 0, 0,
+    0x0000FFFF, 0x3FFF3FFF, 0xFFFFFFFF, 0x0FFFFFFF, 0x000003FF, 0x00003FFF, 0x00000001, 0,
 };
 
 enum { LANE_UNLOCKED = 0, LANE_CHECK = 1, LANE_LOCKED = 2 };
@@ -93,6 +101,7 @@ typedef struct {
     uint32_t channel[MAX_CHANNELS][16];
     uint32_t pattern[128];
     uint8_t load_armed[MAX_CHANNELS];
+    uint8_t install_armed[MAX_CHANNELS];
 } config_t;
 
 typedef struct {
@@ -124,8 +133,10 @@ typedef struct {
     int commit;
     int test_pulse;
     int sync;
+    int renumber;
     int processed;
     int resulted;
+    int free_results;
     uint16_t raw[MAX_CHANNELS];
     uint8_t mask[MAX_CHANNELS];
     int32_t d[MAX_CHANNELS];
@@ -136,10 +147,15 @@ typedef struct {
     uint16_t sample[MAX_CHANNELS];
     uint16_t result[MAX_CHANNELS];
     uint16_t tower[MAX_CHANNELS];
+    uint8_t corr_on[MAX_CHANNELS];
+    int16_t corr[MAX_CHANNELS];
+    uint8_t y_free[MAX_CHANNELS];
+    uint8_t result_free[MAX_CHANNELS];
 } crossing_t;
 
 typedef struct {
     int64_t start;
+    int free;
     uint16_t word[MAX_SLICES][FRAME_WORDS];
 } frame_t;
 
@@ -161,6 +177,8 @@ typedef struct {
     int data_lost_required;
     uint16_t *expect;
     uint8_t *pass;
+    uint8_t *result_free;
+    int any_free;
     int status;
     int run;
     int run_count;
@@ -285,6 +303,8 @@ struct eb_model {
     int clear_offset;
     int verbose;
     struct status_state *status;
+    struct bunch_state *bunch;
+    int renumber_next;
 
     int64_t stat[16];
     char message[MESSAGE_SIZE];
@@ -301,6 +321,18 @@ static void status_beat(eb_model *m);
 static void status_layout(eb_model *m, const accept_t *a);
 static void status_event(eb_model *m);
 static void status_finish(eb_model *m);
+static void status_result_free(eb_model *m, int64_t seq, int channel);
+
+/* Bunch-position correction, defined after the lanes */
+static struct bunch_state *bunch_new(void);
+static void bunch_reset(eb_model *m);
+static void bunch_cycle(eb_model *m);
+static void bunch_crossing_start(eb_model *m, crossing_t *r);
+static void bunch_boundary(eb_model *m, int64_t seq);
+static int32_t bunch_correct(eb_model *m, crossing_t *r, int channel, int64_t s);
+static void bunch_learn(eb_model *m, int64_t seq, int channel, int64_t s, int taint);
+static void bunch_result(eb_model *m, int64_t seq, int channel, int candidate, int veto);
+static int bunch_irq(eb_model *m, int *level);
 
 /* Messages */
 static void say(eb_model *m, const char *format, ...) {
@@ -458,6 +490,7 @@ static void free_accepts(eb_model *m) {
     for (int i = 0; i < m->accept_count; i++) {
         free(m->accepts[i].expect);
         free(m->accepts[i].pass);
+        free(m->accepts[i].result_free);
     }
     m->accept_count = 0;
     m->accept_head = 0;
@@ -547,6 +580,8 @@ static void reset_state(eb_model *m) {
     for (int b = 0; b < 5; b++) m->readout_sticky_cleared[b] = -1000000;
     m->readout_change = m->cycle;
     m->beat_count = 0;
+    m->renumber_next = 0;
+    bunch_reset(m);
     status_reset(m);
 }
 
@@ -566,13 +601,14 @@ static void pack_bits(packer_t *p, uint32_t value, int bits) {
     }
 }
 
-static void schedule_frame(eb_model *m, int64_t start, uint16_t words[][FRAME_WORDS]) {
+static void schedule_frame(eb_model *m, int64_t start, uint16_t words[][FRAME_WORDS], int free) {
     if (m->frame_count == FRAME_RING) {
         m->frame_head = (m->frame_head + 1) % FRAME_RING;
         m->frame_count--;
     }
     frame_t *f = &m->frames[(m->frame_head + m->frame_count) % FRAME_RING];
     f->start = start;
+    f->free = free;
     memcpy(f->word, words, sizeof f->word);
     m->frame_count++;
 }
@@ -728,6 +764,7 @@ static void process_crossing(eb_model *m, int64_t seq) {
     r->processed = 1;
 
     /* filter output y[seq-2] with the coefficients in force at seq */
+    if (seq - 2 > 0 && r2->seq == seq - 2 && r2->crossing == 0) bunch_boundary(m, seq - 2);
     for (int g = 0; g < m->channels; g++) {
         const uint32_t *cw = c0->channel[g];
         int32_t coef[5] = {
@@ -737,7 +774,18 @@ static void process_crossing(eb_model *m, int64_t seq) {
         };
         int drop = (int)((cw[W_COEF4] >> 16) & 15);
         int64_t sum = fir_sum(coef, r->d[g], r1->d[g], r2->d[g], r3->d[g], r4->d[g]);
-        r2->y[g] = fir_output(sum, drop);
+        int64_t shifted = shift_floor(sum, drop);
+        r2->y[g] = bunch_correct(m, r2, g, shifted);
+        if (seq - 2 >= 0) {
+            const crossing_t *window[5] = {r, r1, r2, r3, r4};
+            int taint = 0;
+            for (int i = 0; i < 5; i++) {
+                int64_t n = seq - i;
+                taint |= window[i]->mask[g] | window[i]->test_pulse;
+                if (n >= 0) taint |= (int)(config_at(m, n)->global[G_PLAYBACK] & 1);
+            }
+            bunch_learn(m, seq - 2, g, shifted, taint);
+        }
     }
 
     /* peak of seq-3 with the threshold in force at seq-2 */
@@ -768,6 +816,8 @@ static void process_crossing(eb_model *m, int64_t seq) {
             int index = (range << 3) | (peak << 2) | (r3->sat[g] << 1) | r2->sat[g];
             int candidate = (int)((table >> index) & 1) && !mid;
             int id = 0;
+            r3->result_free[g] = (uint8_t)(r4->y_free[g] | r3->y_free[g] | r2->y_free[g]);
+            bunch_result(m, seq - 3, g, candidate, final_veto);
             if (m->final_veto[g] == 0 && candidate) {
                 id = 1;
                 m->final_veto[g] = final_veto;
@@ -793,7 +843,7 @@ static void process_crossing(eb_model *m, int64_t seq) {
 
         uint16_t words[MAX_SLICES][FRAME_WORDS];
         build_frame(m, r3, words);
-        schedule_frame(m, r3->t0 + 105, words);
+        schedule_frame(m, r3->t0 + 105, words, r3->free_results);
     }
 }
 
@@ -835,6 +885,7 @@ static void take_accept(eb_model *m, int test_pulse) {
     int per = a->window + 1;
     a->expect = (uint16_t *)calloc((size_t)(m->channels * per), sizeof(uint16_t));
     a->pass = (uint8_t *)calloc((size_t)m->channels, 1);
+    a->result_free = (uint8_t *)calloc((size_t)m->channels, 1);
     const crossing_t *central = record_if(m, a->central);
     for (int g = 0; g < m->channels; g++) {
         int above = 0;
@@ -847,6 +898,10 @@ static void take_accept(eb_model *m, int test_pulse) {
         uint16_t result = central ? central->result[g] : 0;
         a->expect[g * per + a->window] = result;
         a->pass[g] = (uint8_t)(((result >> 10) & 1) || above);
+        if (central && central->result_free[g]) {
+            a->result_free[g] = 1;
+            a->any_free = 1;
+        }
     }
 }
 
@@ -908,6 +963,7 @@ static void try_commit(eb_model *m, crossing_t *r) {
     m->active = m->shadow;
     m->active_from = m->seq;
     memset(m->shadow.load_armed, 0, sizeof m->shadow.load_armed);
+    memset(m->shadow.install_armed, 0, sizeof m->shadow.install_armed);
     m->commit_pending = 0;
     m->commit_change = m->cycle;
     m->holdoff_from = m->cycle;
@@ -926,6 +982,8 @@ static void start_crossing(eb_model *m) {
     r->crossing = m->crossing;
     r->index = (int)(m->seq & 0xFFF);
     r->sync = m->synchronized;
+    r->renumber = m->renumber_next;
+    m->renumber_next = 0;
 
     if (m->crossing == 0) {
         if (m->seq > 0) {
@@ -939,6 +997,7 @@ static void start_crossing(eb_model *m) {
         r->empty = (int)((c->pattern[(m->crossing >> 5) & 127] >> (m->crossing & 31)) & 1);
     }
     tp_crossing_start(m, r);
+    bunch_crossing_start(m, r);
     if (m->seq >= 2) process_crossing(m, m->seq - 2);
 }
 
@@ -1014,9 +1073,14 @@ eb_model *eb_model_new(int num_slices) {
     m->jet_lanes = num_slices / 4;
     m->ring = (crossing_t *)calloc(CROSSING_RING, sizeof(crossing_t));
     m->status = status_new();
+    m->bunch = bunch_new();
     m->cycle = 0;
     reset_state(m);
     m->started = 0;
+    {
+        const char *dump = getenv("EB_LEARN_DUMP");
+        if (dump && *dump) eb_model_learn_dump(m, dump);
+    }
     return m;
 }
 
@@ -1027,6 +1091,8 @@ void eb_model_free(eb_model *m) {
     free(m->beats);
     free(m->ring);
     free(m->status);
+    eb_model_learn_dump(m, NULL);
+    free(m->bunch);
     free(m);
 }
 
@@ -1065,6 +1131,7 @@ static void update_outputs(eb_model *m) {
     for (int lane = 0; lane < m->tower_lanes + m->jet_lanes; lane++)
         m->lane_out[lane] = f->word[lane][offset];
     m->sof_out = offset == 0;
+    if (f->free) m->lanes_defined = 0;
 }
 
 void eb_model_cycle(eb_model *m, int rst_n, int strobes, const uint32_t *lanes) {
@@ -1111,7 +1178,7 @@ void eb_model_cycle(eb_model *m, int rst_n, int strobes, const uint32_t *lanes) 
         /* the lanes stay zero until the header of T0(1) */
         uint16_t words[MAX_SLICES][FRAME_WORDS];
         not_valid_frame(m, words);
-        for (int i = 1; i < 7; i++) schedule_frame(m, m->cycle + 15 * i, words);
+        for (int i = 1; i < 7; i++) schedule_frame(m, m->cycle + 15 * i, words, 0);
         m->lanes_zero_until = m->cycle + 15;
     } else if (m->force_zero) {
         m->force_zero = 0;
@@ -1156,8 +1223,10 @@ void eb_model_cycle(eb_model *m, int rst_n, int strobes, const uint32_t *lanes) 
     tp_internal_accepts(m);
     if (strobes & EB_STROBE_BCR) {
         if (!m->synchronized) {
+            int next = (m->crossing + 1 == orbit_length(config_at(m, m->seq))) ? 0 : m->crossing + 1;
             m->force_zero = 1;
             m->sync_next = 1;
+            m->renumber_next = m->phase != PHASES - 1 || next != 0;
             /* The frames in flight were not valid; whether they keep their old cadence or move
              * with the new phase at once is left open, so the lanes go unchecked until the first
              * frame of the new phase. */
@@ -1169,6 +1238,7 @@ void eb_model_cycle(eb_model *m, int rst_n, int strobes, const uint32_t *lanes) 
             int next = (m->crossing + 1 == orbit_length(config_at(m, m->seq))) ? 0 : m->crossing + 1;
             if (next != 0) {
                 m->force_zero = 1;
+                m->renumber_next = 1;
                 m->sticky |= 2;
                 m->sticky_change = m->cycle;
             }
@@ -1178,6 +1248,7 @@ void eb_model_cycle(eb_model *m, int rst_n, int strobes, const uint32_t *lanes) 
 
     for (int s = 0; s < m->slices; s++) lane_word(m, s, (lanes[s / 2] >> (16 * (s % 2))) & 0xFFFF);
 
+    bunch_cycle(m);
     update_outputs(m);
     status_cycle(m);
 }
@@ -1234,6 +1305,9 @@ int eb_model_irq(eb_model *m) {
     if (m->cycle - m->irq_enable_change <= 4) return -1;
     settled = readout_settled(m, m->cycle);
     sticky_summaries(m, &change, &any_lane, &any_channel);
+    if ((m->irq_enable >> 7) & 1) {
+        if (!bunch_irq(m, &level)) return -1;
+    }
     for (int b = 0; b < 7; b++) {
         int value, known;
         if (!((m->irq_enable >> b) & 1)) continue;
@@ -1286,7 +1360,15 @@ typedef enum {
     R_SPY_ADDR,
     R_SPY_DATA,
     R_PLAYBACK_ADDR,
-    R_PLAYBACK_DATA
+    R_PLAYBACK_DATA,
+    R_LEARN_CONFIG,
+    R_LEARN_STATUS,
+    R_INSTALL_COUNT,
+    R_DISCARD_COUNT,
+    R_TABLE_ADDR,
+    R_TABLE_DATA,
+    R_LEARN_MASK,
+    R_BUNCH
 } reg_kind;
 
 typedef struct {
@@ -1315,7 +1397,18 @@ static reg_t decode(const eb_model *m, uint32_t addr) {
         r.kind = R_COUNTER;
         r.index = (int)(a - A_OVERFLOW_COUNT) / 4;
         return r;
+    case A_LEARN_CONFIG: r.kind = R_LEARN_CONFIG; return r;
+    case A_LEARN_STATUS: r.kind = R_LEARN_STATUS; return r;
+    case A_INSTALL_COUNT: r.kind = R_INSTALL_COUNT; return r;
+    case A_DISCARD_COUNT: r.kind = R_DISCARD_COUNT; return r;
+    case A_TABLE_ADDR: r.kind = R_TABLE_ADDR; return r;
+    case A_TABLE_DATA: r.kind = R_TABLE_DATA; return r;
     default: break;
+    }
+    if (a >= A_LEARN_MASK && a < A_LEARN_MASK + 32) {
+        r.kind = R_LEARN_MASK;
+        r.index = (int)(a - A_LEARN_MASK) / 4;
+        return r;
     }
     if (a >= A_GLOBAL_FIRST && a < A_GLOBAL_FIRST + 4 * NUM_GLOBALS) {
         r.kind = R_GLOBAL;
@@ -1344,6 +1437,7 @@ static reg_t decode(const eb_model *m, uint32_t addr) {
             else if (w == W_PED_VALUE) r.kind = R_PED_VALUE;
             else if (w == W_PED_AVERAGE) r.kind = R_PED_AVERAGE;
             else if (w == W_CH_STATUS) r.kind = R_CH_STATUS;
+            else if (w == W_BUNCH) r.kind = R_BUNCH;
         } else {
             switch (w) {
             case 0: r.kind = R_LANE_STATUS; break;
@@ -1396,6 +1490,12 @@ static void check_pattern_boundary(eb_model *m, uint32_t addr, int64_t cycle, co
                  what, addr, (long long)cycle, t->phase);
 }
 
+static int bunch_write(eb_model *m, const reg_t *r, uint32_t data, uint32_t strb);
+static int bunch_read(eb_model *m, const reg_t *r, uint64_t ar_cycle, uint32_t *data,
+                      uint32_t *check_mask);
+static void bunch_sticky_clear(eb_model *m);
+static void bunch_counters_clear(eb_model *m);
+
 static void clear_channel_flag(eb_model *m, int g) {
     if (m->channel_flag_set[g] == m->cycle) return;
     if (m->channel_flag[g]) {
@@ -1447,11 +1547,12 @@ int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb) {
                 m->readout_unknown[b] = 0;
                 m->readout_sticky_cleared[b] = m->cycle;
             }
+            if ((data >> 7) & 1) bunch_sticky_clear(m);
         }
         return EB_MODEL_OKAY;
     case R_IRQ_ENABLE:
         m->irq_enable = (m->irq_enable & ~bytes) | (data & bytes);
-        m->irq_enable &= 0x7F;
+        m->irq_enable &= 0xFF;
         m->irq_enable_change = m->cycle;
         return EB_MODEL_OKAY;
     case R_COMMAND:
@@ -1468,6 +1569,7 @@ int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb) {
                 m->lost_counted = 0;
                 m->data_lost_sent = 0;
                 m->counters_cleared = m->cycle;
+                bunch_counters_clear(m);
                 for (int s = 0; s < m->slices; s++) {
                     if (m->lane[s].parity_errors || m->lane[s].marker_errors)
                         m->lane[s].last_change = m->cycle;
@@ -1503,6 +1605,13 @@ int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb) {
     case R_LANE_STICKY:
         if ((bytes & 1) && (data & 1)) clear_lane_flag(m, r.slice);
         return EB_MODEL_OKAY;
+    case R_BUNCH:
+        check_holdoff(m, addr, "BUNCH");
+        return bunch_write(m, &r, data, strb);
+    case R_LEARN_CONFIG:
+    case R_TABLE_ADDR:
+    case R_TABLE_DATA:
+    case R_LEARN_MASK: return bunch_write(m, &r, data, strb);
     case R_SPY_ADDR:
         m->spy_addr[r.slice] = ((m->spy_addr[r.slice] & ~bytes) | (data & bytes)) & 0x1FF;
         return EB_MODEL_OKAY;
@@ -1569,6 +1678,13 @@ int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
         }
         if (changed_since(m->sticky_change, ar_cycle)) *check_mask &= ~3u;
         if (!changed_since(change, ar_cycle)) *check_mask |= 0x60u;
+        {
+            reg_t sticky = {R_STICKY, 7, 0, 0};
+            uint32_t bit, bit_mask;
+            bunch_read(m, &sticky, ar_cycle, &bit, &bit_mask);
+            *data |= bit & 0x80u;
+            if (!(bit_mask & 0x80u)) *check_mask &= ~0x80u;
+        }
         break;
     }
     case R_IRQ_ENABLE: *data = m->irq_enable; break;
@@ -1640,12 +1756,826 @@ int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
         break;
     case R_SPY_ADDR: *data = m->spy_addr[r.slice]; break;
     case R_PLAYBACK_ADDR: *data = m->playback_addr[r.slice]; break;
+    case R_LEARN_CONFIG:
+    case R_LEARN_STATUS:
+    case R_INSTALL_COUNT:
+    case R_DISCARD_COUNT:
+    case R_TABLE_ADDR:
+    case R_TABLE_DATA:
+    case R_LEARN_MASK:
+    case R_BUNCH: return bunch_read(m, &r, ar_cycle, data, check_mask);
     case R_COMMAND:
     case R_PLAYBACK_DATA:
     case R_NONE:
     default: *check_mask = 0xFFFFFFFF; return EB_MODEL_SLVERR;
     }
     return EB_MODEL_OKAY;
+}
+
+/* Bunch-position correction */
+#define TABLE_DEPTH 4096
+#define CORR_MIN (-4096)
+#define CORR_MAX 4095
+#define BUNCH_READ_EARLY 52   /* the table read of y[x] falls in T0(x) + 52 to T0(x) + 66 */
+#define BUNCH_READ_LATE 66
+#define BUNCH_BIT_LATE 90     /* installed and armed bits may read old until T0(B) + 90 */
+#define LEARN_SNAPSHOT 40
+#define LEARN_CHANGE_EARLY 60
+#define LEARN_CHANGE_LATE 90
+#define LIVE_SETTLE 4
+#define SOFT_WRITES 64
+#define INSTALL_SLOTS 4
+#define BOUNDARY_QUEUE 16
+#define WATCH_CHANGES 8
+#define MASK_WORDS 8
+
+typedef struct {
+    int64_t lo;
+    int64_t hi;
+    uint32_t flip;
+} change_t;
+
+/* A register whose changes land somewhere inside a window of cycles */
+typedef struct {
+    uint32_t value;
+    int unsure;
+    change_t change[WATCH_CHANGES];
+    int count;
+} watched_t;
+
+typedef struct {
+    int channel;
+    int crossing;
+    int16_t old_value;
+    int16_t new_value;
+    uint8_t old_known;
+    uint8_t new_known;
+    int64_t handshake;
+    int64_t landed;
+    int responded;
+} soft_write_t;
+
+/* Install writes of one install orbit: entry x lands between the read of y[x] in the install
+ * orbit and its read in the next orbit */
+typedef struct {
+    int active;
+    int running;
+    int channel;
+    int length;
+    int64_t start_t0;
+    int64_t last_end;
+    int16_t prev[TABLE_DEPTH];
+    uint8_t prev_known[TABLE_DEPTH];
+    uint8_t written[TABLE_DEPTH];
+    int16_t value[TABLE_DEPTH];
+    int64_t read_t0[TABLE_DEPTH];
+} install_t;
+
+typedef struct {
+    int64_t seq;
+    int64_t t0;
+    int taken;
+    uint32_t config;
+    uint32_t mask[MASK_WORDS];
+} boundary_t;
+
+struct bunch_state {
+    int16_t table[MAX_CHANNELS][TABLE_DEPTH];
+    uint8_t known[MAX_CHANNELS][TABLE_DEPTH];
+    uint8_t installed[MAX_CHANNELS];
+    int64_t installed_change[MAX_CHANNELS];
+    int64_t armed_change[MAX_CHANNELS];
+    int64_t veto_free_until[MAX_CHANNELS];
+    int64_t free_noted[MAX_CHANNELS];
+
+    uint32_t table_addr;
+    int64_t addr_lo;
+    int64_t addr_hi;
+    int addr_write;
+    uint32_t learn_config;
+    uint32_t learn_mask[MASK_WORDS];
+
+    boundary_t boundary[BOUNDARY_QUEUE];
+    int boundary_count;
+
+    /* engine */
+    int collecting;
+    int gate_channel;
+    int gate_k;
+    int gate_orbit;
+    int gate_length;
+    int gate_tainted;
+    int gate_id;
+    int installing;
+    int install_channel;
+    int install_k;
+    int install_length;
+    int install_id;
+    int install_slot;
+    int last_channel;
+    int next_id;
+    int32_t sum[TABLE_DEPTH];
+    int32_t orbit_values[TABLE_DEPTH];
+    int32_t means[TABLE_DEPTH];
+    int64_t installs_total;
+    int64_t discards_total;
+
+    watched_t install_count;
+    watched_t discard_count;
+    watched_t status;
+    watched_t sticky;
+
+    soft_write_t soft[SOFT_WRITES];
+    int64_t soft_total;
+    int last_write_soft;
+    install_t install[INSTALL_SLOTS];
+    FILE *dump;
+};
+
+static struct bunch_state *bunch_new(void) {
+    /* calloc leaves every table entry unknown, as after power-up */
+    return (struct bunch_state *)calloc(1, sizeof(struct bunch_state));
+}
+
+static int32_t round_mean(int32_t sum, int k) {
+    if (k == 0) return sum;
+    return (int32_t)shift_floor((int64_t)sum + ((int64_t)1 << (k - 1)), k);
+}
+
+static int learn_selected(const uint32_t *mask, int g) {
+    return (int)((mask[g / 32] >> (g % 32)) & 1);
+}
+
+/* Watched registers */
+static void watch_set(watched_t *w, uint32_t value, int64_t lo, int64_t hi) {
+    if (value == w->value) return;
+    change_t *c = &w->change[w->count % WATCH_CHANGES];
+    c->lo = lo;
+    c->hi = hi;
+    c->flip = value ^ w->value;
+    w->count++;
+    w->value = value;
+}
+
+static int watch_inside(const watched_t *w, int64_t cycle) {
+    int first = w->count > WATCH_CHANGES ? w->count - WATCH_CHANGES : 0;
+    for (int i = first; i < w->count; i++) {
+        const change_t *c = &w->change[i % WATCH_CHANGES];
+        if (c->flip && cycle >= c->lo && cycle <= c->hi) return 1;
+    }
+    return 0;
+}
+
+/* Bits a read sampling in ar..r may see either way */
+static uint32_t watch_free_bits(const watched_t *w, int64_t ar, int64_t r) {
+    uint32_t bits = 0;
+    int first = w->count > WATCH_CHANGES ? w->count - WATCH_CHANGES : 0;
+    for (int i = first; i < w->count; i++) {
+        const change_t *c = &w->change[i % WATCH_CHANGES];
+        if (c->hi >= ar && c->lo <= r) bits |= c->flip;
+    }
+    return w->unsure ? 0xFFFFFFFFu : bits;
+}
+
+/* A clear inside the window of an update may come before or after it */
+static void watch_clear(watched_t *w, int64_t cycle) {
+    w->unsure = watch_inside(w, cycle);
+    watch_set(w, 0, cycle, cycle + LIVE_SETTLE);
+}
+
+static void watch_reset(watched_t *w) {
+    memset(w, 0, sizeof *w);
+}
+
+/* Dump for the NumPy cross-check */
+int eb_model_learn_dump(eb_model *m, const char *path) {
+    struct bunch_state *b = m->bunch;
+    if (b->dump) fclose(b->dump);
+    b->dump = NULL;
+    if (!path || !*path) return 0;
+    b->dump = fopen(path, "w");
+    if (!b->dump) return -1;
+    fprintf(b->dump, "eb-learn-dump 1\n");
+    return 0;
+}
+
+static void dump_values(FILE *f, const char *tag, int id, int orbit, const int32_t *values, int n) {
+    if (orbit >= 0)
+        fprintf(f, "%s %d %d", tag, id, orbit);
+    else
+        fprintf(f, "%s %d", tag, id);
+    for (int i = 0; i < n; i++) fprintf(f, " %d", values[i]);
+    fputc('\n', f);
+}
+
+/* Table entries */
+static void entry_set(struct bunch_state *b, int g, int x, int value, int known) {
+    b->table[g][x] = (int16_t)value;
+    b->known[g][x] = (uint8_t)known;
+}
+
+/* The entry holds one of two values, so it stays known only when they agree */
+static void entry_either(struct bunch_state *b, int g, int x, int other, int other_known) {
+    if (!b->known[g][x] || !other_known || b->table[g][x] != other) b->known[g][x] = 0;
+}
+
+static int64_t install_end(const install_t *in, int x) {
+    return in->read_t0[x] + (int64_t)PHASES * in->length + BUNCH_READ_LATE;
+}
+
+static install_t *install_open(struct bunch_state *b, eb_model *m, int g, int length, int64_t t0) {
+    for (int i = 0; i < INSTALL_SLOTS; i++) {
+        install_t *in = &b->install[i];
+        if (in->active && !in->running && in->last_end < m->cycle) in->active = 0;
+    }
+    int slot = 0;
+    for (int i = 0; i < INSTALL_SLOTS; i++) {
+        if (!b->install[i].active) {
+            slot = i;
+            break;
+        }
+        if (b->install[i].last_end < b->install[slot].last_end) slot = i;
+    }
+    install_t *in = &b->install[slot];
+    in->active = 1;
+    in->running = 1;
+    in->channel = g;
+    in->length = length;
+    in->start_t0 = t0;
+    in->last_end = t0;
+    memset(in->written, 0, sizeof in->written);
+    b->install_slot = slot;
+    return in;
+}
+
+/* Entries whose install write may or may not have landed by cycle t */
+static void install_cut(struct bunch_state *b, install_t *in, int64_t t, int unwritten) {
+    int g = in->channel;
+    for (int x = 0; x < in->length; x++) {
+        if (in->written[x]) {
+            if (install_end(in, x) > t) entry_either(b, g, x, in->prev[x], in->prev_known[x]);
+        } else if (unwritten && in->running && in->start_t0 + (int64_t)PHASES * x + BUNCH_READ_EARLY <= t) {
+            entry_either(b, g, x, round_mean(b->sum[x], b->install_k), 1);
+        }
+    }
+    in->running = 0;
+}
+
+/* Reset: tables keep their contents, writes in flight may or may not have landed */
+static void bunch_reset(eb_model *m) {
+    struct bunch_state *b = m->bunch;
+    if (m->started) {
+        int64_t t = m->cycle - 3;
+        for (int i = 0; i < b->soft_total && i < SOFT_WRITES; i++) {
+            const soft_write_t *w = &b->soft[i];
+            if (w->handshake >= t || (w->responded && w->landed < t)) continue;
+            if (b->table[w->channel][w->crossing] == w->new_value)
+                entry_either(b, w->channel, w->crossing, w->old_value, w->old_known);
+        }
+        for (int i = 0; i < INSTALL_SLOTS; i++)
+            if (b->install[i].active) install_cut(b, &b->install[i], m->cycle, 1);
+    }
+    for (int i = 0; i < INSTALL_SLOTS; i++) b->install[i].active = 0;
+    memset(b->installed, 0, sizeof b->installed);
+    for (int g = 0; g < MAX_CHANNELS; g++) {
+        b->installed_change[g] = -1000000;
+        b->armed_change[g] = -1000000;
+        b->veto_free_until[g] = -1;
+        b->free_noted[g] = -1000000;
+    }
+    b->table_addr = 0;
+    b->addr_lo = b->addr_hi = -1000000;
+    b->addr_write = 0;
+    b->learn_config = 0;
+    memset(b->learn_mask, 0, sizeof b->learn_mask);
+    b->boundary_count = 0;
+    b->collecting = 0;
+    b->installing = 0;
+    b->gate_tainted = 0;
+    b->last_channel = -1;
+    b->installs_total = 0;
+    b->discards_total = 0;
+    watch_reset(&b->install_count);
+    watch_reset(&b->discard_count);
+    watch_reset(&b->status);
+    watch_reset(&b->sticky);
+    b->soft_total = 0;
+    b->last_write_soft = -1;
+}
+
+/* Learning settings as the engine sees them at a boundary: handshakes up to T0(B) + 40 */
+static void bunch_cycle(eb_model *m) {
+    struct bunch_state *b = m->bunch;
+    for (int i = 0; i < b->boundary_count; i++) {
+        boundary_t *e = &b->boundary[i];
+        if (e->taken || m->cycle <= e->t0 + LEARN_SNAPSHOT) continue;
+        e->taken = 1;
+        e->config = b->learn_config;
+        memcpy(e->mask, b->learn_mask, sizeof e->mask);
+    }
+}
+
+static void bunch_crossing_start(eb_model *m, crossing_t *r) {
+    struct bunch_state *b = m->bunch;
+    if (r->commit) {
+        for (int g = 0; g < m->channels; g++)
+            if (m->active.install_armed[g]) b->armed_change[g] = r->t0;
+    }
+    if (r->crossing != 0 || r->seq <= 0) return;
+    if (b->boundary_count == BOUNDARY_QUEUE) {
+        memmove(&b->boundary[0], &b->boundary[1], sizeof(boundary_t) * (BOUNDARY_QUEUE - 1));
+        b->boundary_count--;
+    }
+    boundary_t *e = &b->boundary[b->boundary_count++];
+    memset(e, 0, sizeof *e);
+    e->seq = r->seq;
+    e->t0 = r->t0;
+}
+
+static boundary_t boundary_take(eb_model *m, int64_t seq) {
+    struct bunch_state *b = m->bunch;
+    boundary_t found;
+    memset(&found, 0, sizeof found);
+    found.seq = -1;
+    for (int i = 0; i < b->boundary_count; i++) {
+        if (b->boundary[i].seq != seq) continue;
+        found = b->boundary[i];
+        memmove(&b->boundary[i], &b->boundary[i + 1],
+                sizeof(boundary_t) * (size_t)(b->boundary_count - i - 1));
+        b->boundary_count--;
+        break;
+    }
+    if (!found.taken) {
+        found.config = b->learn_config;
+        memcpy(found.mask, b->learn_mask, sizeof found.mask);
+    }
+    return found;
+}
+
+static uint32_t learn_status_value(const struct bunch_state *b) {
+    uint32_t value = (uint32_t)b->collecting | ((uint32_t)b->installing << 1);
+    if (b->collecting)
+        value |= ((uint32_t)b->gate_channel << 8) | ((uint32_t)(b->gate_orbit & 0xFFF) << 16);
+    return value;
+}
+
+static void learn_discard(eb_model *m, int id, const char *why) {
+    struct bunch_state *b = m->bunch;
+    b->discards_total++;
+    if (b->dump) fprintf(b->dump, "discard %d %s\n", id, why);
+    if (m->verbose) say(m, "note @%lld: learning gate %d discarded (%s)", (long long)m->cycle, id, why);
+}
+
+static void gate_start(eb_model *m, const boundary_t *snap, int64_t seq) {
+    struct bunch_state *b = m->bunch;
+    int g = -1;
+    for (int i = 1; i <= m->channels; i++) {
+        int candidate = (b->last_channel + i) % m->channels;
+        if (learn_selected(snap->mask, candidate)) {
+            g = candidate;
+            break;
+        }
+    }
+    if (g < 0) return;
+    int k = (int)((snap->config >> 8) & 15);
+    b->collecting = 1;
+    b->gate_channel = g;
+    b->gate_k = k > 12 ? 12 : k;
+    b->gate_orbit = 0;
+    b->gate_length = orbit_length(config_at(m, seq));
+    b->gate_tainted = 0;
+    b->gate_id = b->next_id++;
+    b->last_channel = g;
+    if (b->dump)
+        fprintf(b->dump, "gate %d channel %d k %d length %d seq %lld\n", b->gate_id, g, b->gate_k,
+                b->gate_length, (long long)seq);
+}
+
+/* Boundary B, taken just before y[B] is computed */
+static void bunch_boundary(eb_model *m, int64_t seq) {
+    struct bunch_state *b = m->bunch;
+    crossing_t *r = record(m, seq);
+    boundary_t snap = boundary_take(m, seq);
+    int renumber = r->renumber;
+    uint8_t setup[MAX_CHANNELS];
+    int finished = -1;
+    int64_t discards_before = b->discards_total;
+
+    /* renumbering and setup changes of the commit at B */
+    memset(setup, 0, sizeof setup);
+    if (r->commit) {
+        const config_t *old = &m->previous, *now = &m->active;
+        if (orbit_length(old) != orbit_length(now)) renumber = 1;
+        for (int g = 0; g < m->channels; g++) {
+            const uint32_t *a = old->channel[g], *c = now->channel[g];
+            setup[g] = a[W_COEF01] != c[W_COEF01] || a[W_COEF23] != c[W_COEF23] ||
+                       a[W_COEF4] != c[W_COEF4] || (a[W_ALIGN] & 15) != (c[W_ALIGN] & 15) ||
+                       a[W_PED_CONFIG] != c[W_PED_CONFIG] || now->load_armed[g];
+        }
+    }
+    if (renumber) {
+        for (int i = 0; i < INSTALL_SLOTS; i++) {
+            install_t *in = &b->install[i];
+            if (in->active && !in->running) install_cut(b, in, r->t0 + BUNCH_READ_EARLY, 0);
+        }
+    }
+
+    /* the install orbit ends here */
+    if (b->installing) {
+        int g = b->install_channel;
+        install_t *in = &b->install[b->install_slot];
+        if (renumber || setup[g]) {
+            learn_discard(m, b->install_id, renumber ? "install-renumber" : "install-setup");
+            install_cut(b, in, INT64_MIN, 0);
+        } else {
+            finished = g;
+            b->installs_total++;
+            in->running = 0;
+            if (b->dump) {
+                dump_values(b->dump, "mean", b->install_id, -1, b->means, b->install_length);
+                fflush(b->dump);
+            }
+            if (m->verbose)
+                say(m, "note @%lld: install of channel %d finished at crossing seq %lld",
+                    (long long)m->cycle, g, (long long)seq);
+        }
+        b->installing = 0;
+    }
+
+    /* the collecting gate goes on, installs or is discarded */
+    if (b->collecting) {
+        int g = b->gate_channel;
+        const char *why = renumber                          ? "renumber"
+                          : setup[g]                        ? "setup"
+                          : b->gate_tainted                 ? "sample"
+                          : !(snap.config & 1)              ? "enable"
+                          : !learn_selected(snap.mask, g)   ? "mask"
+                                                            : NULL;
+        if (why) {
+            learn_discard(m, b->gate_id, why);
+            b->collecting = 0;
+        } else {
+            if (b->dump) dump_values(b->dump, "orbit", b->gate_id, b->gate_orbit, b->orbit_values,
+                                     b->gate_length);
+            b->gate_orbit++;
+            if (b->gate_orbit == 1 << b->gate_k) {
+                b->collecting = 0;
+                b->installing = 1;
+                b->install_channel = g;
+                b->install_k = b->gate_k;
+                b->install_length = b->gate_length;
+                b->install_id = b->gate_id;
+                install_open(b, m, g, b->gate_length, r->t0);
+            }
+        }
+    }
+    b->gate_tainted = 0;
+    if (!b->collecting && (snap.config & 1)) gate_start(m, &snap, seq);
+
+    /* installed bits: clears win over sets */
+    for (int g = 0; g < m->channels; g++) {
+        int clear = renumber || setup[g];
+        int set = g == finished || (r->commit && m->active.install_armed[g]);
+        int value = clear ? 0 : set ? 1 : b->installed[g];
+        if (value != b->installed[g]) b->installed_change[g] = r->t0;
+        b->installed[g] = (uint8_t)value;
+    }
+
+    /* registers follow in T0(B) + 60 to T0(B) + 90 */
+    {
+        int64_t lo = r->t0 + LEARN_CHANGE_EARLY, hi = r->t0 + LEARN_CHANGE_LATE;
+        int64_t added = b->discards_total - discards_before;
+        if (finished >= 0) {
+            watch_set(&b->install_count, b->install_count.value + 1, lo, hi);
+        }
+        if (added) {
+            watch_set(&b->discard_count, b->discard_count.value + (uint32_t)added, lo, hi);
+            b->sticky.unsure = 0;
+            watch_set(&b->sticky, 1, lo, hi);
+        }
+        watch_set(&b->status, learn_status_value(b), lo, hi);
+    }
+}
+
+/* y[x] from the shifted sum s[x]; r is the record of crossing x */
+static int32_t bunch_correct(eb_model *m, crossing_t *r, int g, int64_t s) {
+    struct bunch_state *b = m->bunch;
+    int64_t value = s;
+    r->corr_on[g] = 0;
+    r->corr[g] = 0;
+    r->y_free[g] = 0;
+    if (r->seq >= 0 && b->installed[g] && (config_at(m, r->seq)->channel[g][W_BUNCH] & 1)) {
+        int x = r->crossing;
+        int16_t corr = b->table[g][x];
+        int free = !b->known[g][x];
+        int64_t early = r->t0 + BUNCH_READ_EARLY, late = r->t0 + BUNCH_READ_LATE;
+        for (int i = 0; i < b->soft_total && i < SOFT_WRITES; i++) {
+            const soft_write_t *w = &b->soft[i];
+            if (w->channel != g || w->crossing != x) continue;
+            if (w->handshake <= late && w->landed >= early &&
+                (!w->old_known || w->old_value != corr))
+                free = 1;
+        }
+        r->corr_on[g] = 1;
+        r->corr[g] = corr;
+        r->y_free[g] = (uint8_t)free;
+        value = s - corr;
+    }
+    if (value < 0) value = 0;
+    if (value > 65535) value = 65535;
+    return (int32_t)value;
+}
+
+/* Result of crossing seq, channel g: free when a y it reads is free, and through the final veto
+ * while a free identification may have loaded it */
+static void bunch_result(eb_model *m, int64_t seq, int g, int candidate, int veto) {
+    struct bunch_state *b = m->bunch;
+    crossing_t *r = record(m, seq);
+    if (seq <= b->veto_free_until[g] && candidate) r->result_free[g] = 1;
+    if (!r->result_free[g]) return;
+    if (seq + veto > b->veto_free_until[g]) b->veto_free_until[g] = seq + veto;
+    /* one note for every run of free results of a channel */
+    if (seq > b->free_noted[g] + 1)
+        ambiguous(m, "results of channel %d from crossing seq %lld depend on a correction entry "
+                     "that is unknown or written at a free time",
+                  g, (long long)seq);
+    if (seq > b->free_noted[g]) b->free_noted[g] = seq;
+    r->free_results = 1;
+    status_result_free(m, seq, g);
+}
+
+/* y[x] of channel g already out, but a write reported now may have reached its table read */
+static void result_free_late(eb_model *m, int64_t x, int g) {
+    crossing_t *rx = record(m, x);
+    rx->y_free[g] = 1;
+    for (int64_t n = x - 1; n <= x + 1; n++) {
+        crossing_t *r = record(m, n);
+        if (r->seq != n || !r->resulted || r->result_free[g]) continue;
+        r->result_free[g] = 1;
+        bunch_result(m, n, g, 1, (int)(config_at(m, n)->global[G_VETO] & 15));
+        for (int i = 0; i < m->frame_count; i++) {
+            frame_t *f = &m->frames[(m->frame_head + i) % FRAME_RING];
+            if (f->start == r->t0 + 105) f->free = 1;
+        }
+    }
+}
+
+/* Learning of y[x] for channel g */
+static void bunch_learn(eb_model *m, int64_t seq, int g, int64_t s, int taint) {
+    struct bunch_state *b = m->bunch;
+    crossing_t *r = record(m, seq);
+    int x = r->crossing;
+    if (b->installing && g == b->install_channel && x < b->install_length) {
+        install_t *in = &b->install[b->install_slot];
+        int32_t mean = round_mean(b->sum[x], b->install_k);
+        int known = 1;
+        for (int i = 0; i < b->soft_total && i < SOFT_WRITES; i++) {
+            const soft_write_t *w = &b->soft[i];
+            if (w->channel == g && w->crossing == x && w->landed >= r->t0 + BUNCH_READ_EARLY &&
+                (!w->new_known || w->new_value != mean))
+                known = 0;
+        }
+        in->prev[x] = b->table[g][x];
+        in->prev_known[x] = b->known[g][x];
+        in->written[x] = 1;
+        in->value[x] = (int16_t)mean;
+        in->read_t0[x] = r->t0;
+        if (install_end(in, x) > in->last_end) in->last_end = install_end(in, x);
+        entry_set(b, g, x, mean, known);
+        b->means[x] = mean;
+    }
+    if (b->collecting && g == b->gate_channel && x < b->gate_length) {
+        int32_t v = (int32_t)(s < CORR_MIN ? CORR_MIN : s > CORR_MAX ? CORR_MAX : s);
+        if (b->gate_orbit == 0)
+            b->sum[x] = v;
+        else
+            b->sum[x] += v;
+        b->orbit_values[x] = v;
+        if (taint) b->gate_tainted = 1;
+    }
+}
+
+/* Register access */
+static int bunch_write(eb_model *m, const reg_t *r, uint32_t data, uint32_t strb) {
+    struct bunch_state *b = m->bunch;
+    uint32_t bytes = byte_mask(strb);
+    switch (r->kind) {
+    case R_BUNCH: {
+        uint32_t *reg = &m->shadow.channel[r->index][W_BUNCH];
+        *reg = ((*reg & ~bytes) | (data & bytes)) & channel_fields[W_BUNCH];
+        if ((bytes & 2) && (data & 2)) m->shadow.install_armed[r->index] = 1;
+        return EB_MODEL_OKAY;
+    }
+    case R_LEARN_CONFIG:
+        b->learn_config = ((b->learn_config & ~bytes) | (data & bytes)) & 0xF01;
+        return EB_MODEL_OKAY;
+    case R_LEARN_MASK: {
+        uint32_t valid = 0;
+        for (int bit = 0; bit < 32; bit++)
+            if (32 * r->index + bit < m->channels) valid |= 1u << bit;
+        uint32_t *reg = &b->learn_mask[r->index];
+        *reg = ((*reg & ~bytes) | (data & bytes)) & valid;
+        return EB_MODEL_OKAY;
+    }
+    case R_TABLE_ADDR:
+        b->table_addr = ((b->table_addr & ~bytes) | (data & bytes)) & 0x80FF0FFFu;
+        b->addr_lo = m->cycle;
+        b->addr_hi = m->cycle + LIVE_SETTLE;
+        b->addr_write = 0;
+        return EB_MODEL_OKAY;
+    case R_TABLE_DATA: {
+        int g = (int)((b->table_addr >> 16) & 0xFF), x = (int)(b->table_addr & 0xFFF);
+        if (g >= m->channels) return EB_MODEL_SLVERR;
+        uint32_t bits = ((strb & 1) ? 0xFFu : 0) | ((strb & 2) ? 0x1F00u : 0);
+        int32_t old = b->table[g][x];
+        int old_known = b->known[g][x];
+        int32_t value = sign_extend(((uint32_t)old & ~bits) | (data & bits), 13);
+        int known = old_known || bits == 0x1FFF;
+        soft_write_t *w = &b->soft[b->soft_total % SOFT_WRITES];
+
+        w->channel = g;
+        w->crossing = x;
+        w->old_value = (int16_t)old;
+        w->old_known = (uint8_t)old_known;
+        w->new_value = (int16_t)value;
+        w->new_known = (uint8_t)known;
+        w->handshake = m->cycle;
+        w->landed = m->cycle + EB_TABLE_RESPONSE_MAX;
+        w->responded = 0;
+        b->last_write_soft = (int)(b->soft_total % SOFT_WRITES);
+        b->soft_total++;
+
+        /* an install write of the entry still in its window may land after this one */
+        for (int i = 0; i < INSTALL_SLOTS; i++) {
+            const install_t *in = &b->install[i];
+            if (in->active && in->channel == g && x < in->length && in->written[x] &&
+                m->cycle <= install_end(in, x) && (in->value[x] != value || !known))
+                known = 0;
+        }
+        entry_set(b, g, x, value, known);
+
+        /* y values computed already whose table read may come after this handshake */
+        for (int64_t n = m->seq - 8; n <= m->seq; n++) {
+            crossing_t *rx = record(m, n);
+            if (n < 0 || rx->seq != n || !rx->corr_on[g] || rx->y_free[g] || rx->crossing != x)
+                continue;
+            if (rx->t0 + BUNCH_READ_LATE < m->cycle || rx->corr[g] == value) continue;
+            if (record(m, n + 4)->seq != n + 4) continue;
+            result_free_late(m, n, g);
+        }
+        if (b->table_addr >> 31) {
+            b->table_addr = (b->table_addr & ~0xFFFu) | ((uint32_t)(x + 1) & 0xFFF);
+            b->addr_lo = m->cycle;
+            b->addr_hi = w->landed;
+            b->addr_write = 1;
+        }
+        return EB_MODEL_OKAY;
+    }
+    default: return EB_MODEL_SLVERR;
+    }
+}
+
+static int bunch_read(eb_model *m, const reg_t *r, uint64_t ar_cycle, uint32_t *data,
+                      uint32_t *check_mask) {
+    struct bunch_state *b = m->bunch;
+    int64_t ar = (int64_t)ar_cycle, now = m->cycle;
+    *data = 0;
+    *check_mask = 0xFFFFFFFF;
+    switch (r->kind) {
+    case R_STICKY:
+        *data = b->sticky.value << 7;
+        *check_mask = ~(watch_free_bits(&b->sticky, ar, now) << 7);
+        return EB_MODEL_OKAY;
+    case R_BUNCH: {
+        int g = r->index;
+        *data = (m->shadow.channel[g][W_BUNCH] & 1) | ((uint32_t)m->shadow.install_armed[g] << 1) |
+                ((uint32_t)b->installed[g] << 8);
+        if (b->armed_change[g] + BUNCH_BIT_LATE >= ar && b->armed_change[g] <= now)
+            *check_mask &= ~2u;
+        if (b->installed_change[g] + BUNCH_BIT_LATE >= ar && b->installed_change[g] <= now)
+            *check_mask &= ~0x100u;
+        return EB_MODEL_OKAY;
+    }
+    case R_LEARN_CONFIG: *data = b->learn_config; return EB_MODEL_OKAY;
+    case R_LEARN_MASK: *data = b->learn_mask[r->index]; return EB_MODEL_OKAY;
+    case R_LEARN_STATUS: {
+        uint32_t free = watch_free_bits(&b->status, ar, now);
+        *data = b->status.value;
+        *check_mask = ~free;
+        /* the channel and orbit fields have no defined value while no gate collects */
+        if (!(*data & 1) || (free & 1)) *check_mask &= ~0x0FFFFF00u;
+        return EB_MODEL_OKAY;
+    }
+    case R_INSTALL_COUNT:
+        *data = b->install_count.value;
+        if (watch_free_bits(&b->install_count, ar, now)) *check_mask = 0;
+        return EB_MODEL_OKAY;
+    case R_DISCARD_COUNT:
+        *data = b->discard_count.value;
+        if (watch_free_bits(&b->discard_count, ar, now)) *check_mask = 0;
+        return EB_MODEL_OKAY;
+    case R_TABLE_ADDR:
+        *data = b->table_addr;
+        if (b->addr_hi >= ar && b->addr_lo <= now) *check_mask = 0;
+        return EB_MODEL_OKAY;
+    case R_TABLE_DATA: {
+        int g = (int)((b->table_addr >> 16) & 0xFF), x = (int)(b->table_addr & 0xFFF);
+        if (g >= m->channels) {
+            *check_mask = 0xFFFFFFFF;
+            return EB_MODEL_SLVERR;
+        }
+        int32_t value = b->table[g][x];
+        int fixed = b->known[g][x];
+        if (b->addr_hi >= ar && b->addr_lo <= now) fixed = 0;
+        /* software writes landing inside the read */
+        for (int i = 0; i < b->soft_total && i < SOFT_WRITES; i++) {
+            const soft_write_t *w = &b->soft[i];
+            if (w->channel == g && w->crossing == x && w->handshake <= now && w->landed >= ar &&
+                (!w->old_known || w->old_value != value))
+                fixed = 0;
+        }
+        /* install writes of the entry in their window */
+        for (int i = 0; i < INSTALL_SLOTS; i++) {
+            const install_t *in = &b->install[i];
+            if (!in->active || in->channel != g || x >= in->length) continue;
+            if (in->written[x]) {
+                if (in->read_t0[x] + BUNCH_READ_EARLY <= now && install_end(in, x) >= ar &&
+                    (!in->prev_known[x] || in->prev[x] != value))
+                    fixed = 0;
+            } else if (in->running && b->installing && b->install_channel == g &&
+                       in->start_t0 + (int64_t)PHASES * x + BUNCH_READ_EARLY <= now &&
+                       round_mean(b->sum[x], b->install_k) != value) {
+                fixed = 0;
+            }
+        }
+        *data = (uint32_t)value;
+        if (!fixed) {
+            *check_mask = 0;
+            ambiguous(m, "TABLE_DATA read of channel %d crossing %d (AR at %lld) meets a write in "
+                         "flight or an unknown entry",
+                      g, x, (long long)ar);
+        }
+        if (b->table_addr >> 31) b->table_addr = (b->table_addr & ~0xFFFu) | ((uint32_t)(x + 1) & 0xFFF);
+        return EB_MODEL_OKAY;
+    }
+    default: return EB_MODEL_SLVERR;
+    }
+}
+
+static void bunch_sticky_clear(eb_model *m) {
+    watch_clear(&m->bunch->sticky, m->cycle);
+}
+
+static void bunch_counters_clear(eb_model *m) {
+    watch_clear(&m->bunch->install_count, m->cycle);
+    watch_clear(&m->bunch->discard_count, m->cycle);
+}
+
+/* 1 with *level updated when the learning-discard term of irq is fixed on this edge */
+static int bunch_irq(eb_model *m, int *level) {
+    const watched_t *w = &m->bunch->sticky;
+    if (w->unsure || watch_inside(w, m->cycle) || watch_inside(w, m->cycle - LIVE_SETTLE))
+        return 0;
+    *level |= (int)(w->value & 1);
+    return 1;
+}
+
+void eb_model_write_response(eb_model *m) {
+    struct bunch_state *b = m->bunch;
+    if (b->last_write_soft < 0) return;
+    soft_write_t *w = &b->soft[b->last_write_soft];
+    if (!w->responded) {
+        w->responded = 1;
+        if (m->cycle < w->landed) w->landed = m->cycle;
+        if (b->addr_write && b->addr_lo == w->handshake) b->addr_hi = w->landed;
+    }
+    b->last_write_soft = -1;
+}
+
+int eb_model_is_table_data(eb_model *m, uint32_t addr) {
+    (void)m;
+    return (addr & 0xFFFC) == A_TABLE_DATA;
+}
+
+int eb_model_table_entry(eb_model *m, int channel, int crossing, int *value) {
+    struct bunch_state *b = m->bunch;
+    if (channel < 0 || channel >= m->channels || crossing < 0 || crossing >= TABLE_DEPTH) return -1;
+    *value = b->table[channel][crossing];
+    return b->known[channel][crossing];
+}
+
+int eb_model_installed(eb_model *m, int channel) {
+    if (channel < 0 || channel >= m->channels) return 0;
+    return m->bunch->installed[channel];
+}
+
+void eb_model_learn_counts(eb_model *m, int64_t *installs, int64_t *discards) {
+    if (installs) *installs = m->bunch->installs_total;
+    if (discards) *discards = m->bunch->discards_total;
+}
+
+uint32_t eb_model_learn_status(eb_model *m) {
+    return learn_status_value(m->bunch);
 }
 
 static void readout_flag(eb_model *m, int bit, int64_t early, int64_t late) {
@@ -1784,6 +2714,7 @@ static int compare_records(eb_model *m, const accept_t *a, const uint64_t *beats
         for (int h = 0; h < halves && errors < 8; h++) {
             uint16_t seen = halfword(beats, h);
             uint16_t want = h < expected_halves ? a->expect[h] : 0;
+            if (h < expected_halves && h % per == a->window && a->result_free[h / per]) continue;
             if (seen != want) {
                 int g = h / per, i = h % per;
                 if (h >= expected_halves)
@@ -1806,6 +2737,12 @@ static int compare_records(eb_model *m, const accept_t *a, const uint64_t *beats
     }
 
     /* zero suppression: records carry their channel numbers */
+    if (a->any_free) {
+        ambiguous(m, "event %u: a result word of the central crossing depends on a table write "
+                     "whose timing is free, so its records are not compared",
+                  a->event);
+        return 0;
+    }
     int h = 0, previous = -1;
     while (h + per + 1 <= halves && errors < 8) {
         int channel = halfword(beats, h);
@@ -2027,8 +2964,10 @@ static int check_event(eb_model *m, const uint64_t *beats, int count) {
     status_layout(m, a);
     free(a->expect);
     free(a->pass);
+    free(a->result_free);
     a->expect = NULL;
     a->pass = NULL;
+    a->result_free = NULL;
     return errors;
 }
 
@@ -2056,6 +2995,7 @@ int eb_model_events_pending(eb_model *m) {
 
 int eb_model_finish(eb_model *m) {
     clear_message(m);
+    if (m->bunch->dump) fflush(m->bunch->dump);
     int64_t before = m->stat[EB_STAT_MISMATCHES];
     if (m->beat_count) mismatch(m, "stream ended inside an event (%d beats)", m->beat_count);
     status_finish(m);
@@ -2208,6 +3148,7 @@ typedef struct {
     int ready;
     int64_t freeze[4];
     uint16_t words[4][MAX_SLICES][32][16];
+    uint8_t free[4][MAX_SLICES][32][16];
 } spy_capture_t;
 
 /* Readout items (a queue entry or a run) and derandomizer groups, in accept order */
@@ -2260,6 +3201,8 @@ struct status_state {
     int64_t rate_orbit[RATE_HISTORY];
     uint8_t rate_boundary[RATE_HISTORY];
     uint32_t rate_hits[RATE_HISTORY][MAX_CHANNELS];
+    uint8_t rate_free[RATE_HISTORY][MAX_CHANNELS];
+    int64_t rate_free_marks;
     int64_t rate_counted;
     int previous_crossing;
     uint32_t rate_config;
@@ -2742,10 +3685,21 @@ static void rate_crossing(eb_model *m) {
         uint32_t threshold = config_at(m, k)->global[G_RATE] & 0x3FF;
         const uint32_t *before = st->rate_hits[(uint64_t)(k - 1) & (RATE_HISTORY - 1)];
         uint32_t *hits = st->rate_hits[(uint64_t)k & (RATE_HISTORY - 1)];
-        for (int g = 0; g < m->channels; g++)
+        uint8_t *free_marks = st->rate_free[(uint64_t)k & (RATE_HISTORY - 1)];
+        for (int g = 0; g < m->channels; g++) {
             hits[g] = (k > 0 ? before[g] : 0) + (r->tower[g] >= threshold);
+            free_marks[g] = r->result_free[g];
+            st->rate_free_marks += r->result_free[g];
+        }
         st->rate_counted = k + 1;
     }
+}
+
+static void status_result_free(eb_model *m, int64_t seq, int channel) {
+    struct status_state *st = m->status;
+    if (seq < 0) return;
+    st->rate_free[(uint64_t)seq & (RATE_HISTORY - 1)][channel] = 1;
+    st->rate_free_marks++;
 }
 
 static int rate_known(const struct status_state *st, int64_t seq) {
@@ -2757,6 +3711,9 @@ static int64_t rate_count(const struct status_state *st, int64_t from, int64_t t
     if (from < 0) from = 0;
     if (to <= from) return 0;
     if (to > st->rate_counted || to - from >= RATE_HISTORY - 8) return -1;
+    if (st->rate_free_marks)
+        for (int64_t k = from; k < to; k++)
+            if (st->rate_free[(uint64_t)k & (RATE_HISTORY - 1)][g]) return -1;
     uint32_t end = st->rate_hits[(uint64_t)(to - 1) & (RATE_HISTORY - 1)][g];
     uint32_t start = from > 0 ? st->rate_hits[(uint64_t)(from - 1) & (RATE_HISTORY - 1)][g] : 0;
     int64_t count = (int64_t)(end - start);
@@ -2928,9 +3885,13 @@ static void spy_snapshot(eb_model *m, spy_capture_t *cap) {
                 for (int ch = 0; ch < 16; ch++) {
                     uint16_t word = 0;
                     int g = s * PHASES + ch;
-                    if (ch < 15 && r && n >= cap->start_lo)
+                    int free = 0;
+                    if (ch < 15 && r && n >= cap->start_lo) {
                         word = cap->source ? r->result[g] : r->sample[g];
+                        free = cap->source && r->result_free[g];
+                    }
                     cap->words[i][s][k][ch] = word;
+                    cap->free[i][s][k][ch] = (uint8_t)free;
                 }
             }
         }
@@ -2969,7 +3930,9 @@ static int check_spy(eb_model *m, const pending_read_t *p) {
         int may_be_frozen = p->r_cycle > cap->freeze[i];
         int may_be_empty = n < cap->start_hi;
         if (may_be_open) frozen_everywhere = 0;
-        if ((may_be_frozen && p->seen == word) || ((may_be_open || may_be_empty) && p->seen == 0))
+        int free = cap->free[i][p->slice][k][ch];
+        if ((may_be_frozen && (p->seen == word || free)) ||
+            ((may_be_open || may_be_empty) && p->seen == 0))
             keep |= 1u << i;
         if (may_be_frozen) example = word;
     }

@@ -154,6 +154,33 @@ void eb_model_busy_seen(eb_model *m, int busy);
 #define EB_STATUS_READS_OPEN 7   /* reads never checked (cut by a reset or the end) */
 int64_t eb_model_status_stat(eb_model *m, int which);
 
+/* Bunch-position correction */
+#define EB_TABLE_RESPONSE_MAX 32   /* cycles from a TABLE_DATA handshake to its response */
+
+/* The B handshake of the write reported last happened on the current edge. Without it a
+ * TABLE_DATA write is taken to land anywhere up to EB_TABLE_RESPONSE_MAX cycles after its
+ * handshake. */
+void eb_model_write_response(eb_model *m);
+
+/* 1 when addr is TABLE_DATA, whose response the testbench times */
+int eb_model_is_table_data(eb_model *m, uint32_t addr);
+
+/* Table entry (g, x) as the model holds it now: 1 known (value set), 0 unknown, -1 no such entry */
+int eb_model_table_entry(eb_model *m, int channel, int crossing, int *value);
+
+/* Installed bit of global channel g as the latest boundary seen by the filter output left it */
+int eb_model_installed(eb_model *m, int channel);
+
+/* Installs finished and gates discarded since reset (the counters before any clear) */
+void eb_model_learn_counts(eb_model *m, int64_t *installs, int64_t *discards);
+
+/* LEARN_STATUS as the engine holds it now */
+uint32_t eb_model_learn_status(eb_model *m);
+
+/* Write the learning dump to path (NULL or "" stops it). Returns 0, or -1 when the file cannot be
+ * opened. The environment variable EB_LEARN_DUMP starts it for a new model as well. */
+int eb_model_learn_dump(eb_model *m, const char *path);
+
 /* Stand-alone pieces shared with the crosscheck script */
 /* Five-tap filter over d[0..n-1] with zero history: sum[i] is the exact sum
  * for y[i-2] (window ending at d[i]) and y[i] the dropped and clipped value. */
