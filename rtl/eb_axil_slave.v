@@ -1,8 +1,9 @@
 // AXI4-Lite slave front end with one write and one read in flight. A write is
 // taken only when address and data are both valid, and both ready signals
 // then follow the back end's wr_req_ready, so the back end can hold a write off
-// by keeping it low. A read address is taken whenever the read side is idle.
-// The back end finishes every request with a done strobe and an error flag.
+// by keeping it low. A read address is taken whenever the read side is idle
+// and rd_hold is low. The back end finishes every request with a done strobe
+// and an error flag.
 `include "eb_defs.vh"
 
 module eb_axil_slave #(
@@ -39,6 +40,7 @@ module eb_axil_slave #(
     input  wire                  wr_done,
     input  wire                  wr_error,
 
+    input  wire              rd_hold,
     output wire              rd_req_valid,
     output wire [ADDR_W-1:0] rd_req_addr,
     input  wire              rd_done,
@@ -112,7 +114,8 @@ module eb_axil_slave #(
   end
 
   // read channel
-  wire read_accept = (read_state_reg == READ_IDLE) && s_axil_arvalid;
+  wire read_open = (read_state_reg == READ_IDLE) && !rd_hold;
+  wire read_accept = read_open && s_axil_arvalid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -160,7 +163,7 @@ module eb_axil_slave #(
   assign s_axil_wready  = write_request && wr_req_ready;
   assign s_axil_bvalid  = (write_state_reg == WRITE_RESPONSE);
   assign s_axil_bresp   = bresp_reg;
-  assign s_axil_arready = (read_state_reg == READ_IDLE);
+  assign s_axil_arready = read_open;
   assign s_axil_rvalid  = (read_state_reg == READ_RESPONSE);
   assign s_axil_rdata   = rdata_reg;
   assign s_axil_rresp   = rresp_reg;

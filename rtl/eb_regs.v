@@ -1,9 +1,10 @@
 // Register file behind the AXI4-Lite port. Global registers, status, sticky
 // flags and counters live here, and the global shadow values leave as wires
 // for the units that keep the active copies. Channel and lane words go out on
-// the configuration bus, whose read data returns a fixed three cycles later,
-// and bunch-pattern words go to eb_timing over its request port. Writes that
-// must not land while a commit passes the pipeline wait with ready low.
+// the configuration bus, bunch-pattern words go to eb_timing over its request
+// port, and TABLE_DATA accesses go to the slices over the table port, one at
+// a time. Writes that must not land while a commit passes the pipeline wait
+// with ready low.
 `include "eb_defs.vh"
 
 module eb_regs #(
@@ -76,6 +77,27 @@ module eb_regs #(
     input  wire        bp_rsp_valid,
     input  wire [31:0] bp_rsp_rdata,
 
+    output wire                                         learn_enable,
+    output wire [                    `EB_LEARN_K_W-1:0] learn_k,
+    output wire [NUM_SLICES*`EB_CHANNELS_PER_SLICE-1:0] learn_mask,
+    input  wire                                         learn_collecting,
+    input  wire                                         learn_installing,
+    input  wire [                  `EB_CHANNEL_G_W-1:0] learn_status_channel,
+    input  wire [                   `EB_CROSSING_W-1:0] learn_status_orbit,
+    input  wire [                                 31:0] install_count,
+    input  wire [                                 31:0] discard_count,
+    input  wire                                         learn_discard,
+
+    output wire                        table_req,
+    output wire                        table_write,
+    output wire [                 3:0] table_slice,
+    output wire [                 3:0] table_channel,
+    output wire [`EB_BUNCH_ADDR_W-1:0] table_crossing,
+    output wire [      `EB_CORR_W-1:0] table_wdata,
+    output wire [      `EB_CORR_W-1:0] table_wmask,
+    input  wire                        table_ack,
+    input  wire [      `EB_CORR_W-1:0] table_rdata,
+
     // The name is shared with eb_timing and only clashes with a C++ keyword
     // inside the simulator's generated code, which renames it.
     /* verilator lint_off SYMRSVDWORD */
@@ -105,6 +127,8 @@ module eb_regs #(
 );
 
   localparam CHANNELS = `EB_CHANNELS_PER_SLICE * NUM_SLICES;
+  localparam [`EB_CHANNEL_G_W:0] CHANNEL_LIMIT = CHANNELS[`EB_CHANNEL_G_W:0];
+  localparam LEARN_MASK_BITS = 256;
   localparam integer BUSY_LEVEL_BEATS = 384 * NUM_SLICES;
   localparam [7:0] SLICE_COUNT = NUM_SLICES[7:0];
 
@@ -120,47 +144,56 @@ module eb_regs #(
   localparam [31:0] ID_VALUE = {16'hEB50, SLICE_COUNT, VERSION_MAJOR, VERSION_MINOR};
   localparam CFG_READ_CYCLES = `EB_CFG_READ_LATENCY + 1;
 
-  // global register words (address bits 6:2)
-  localparam [4:0] WORD_ID = 5'd0;
-  localparam [4:0] WORD_COMMIT = 5'd1;
-  localparam [4:0] WORD_STATUS = 5'd2;
-  localparam [4:0] WORD_STICKY = 5'd3;
-  localparam [4:0] WORD_IRQ_ENABLE = 5'd4;
-  localparam [4:0] WORD_COMMAND = 5'd5;
-  localparam [4:0] WORD_ORBIT_COUNT = 5'd6;
-  localparam [4:0] WORD_EVENT_NUMBER = 5'd7;
-  localparam [4:0] WORD_OVERFLOW_COUNT = 5'd8;
-  localparam [4:0] WORD_DATA_LOST_COUNT = 5'd9;
-  localparam [4:0] WORD_EVENT_COUNT = 5'd10;
-  localparam [4:0] WORD_LOST_COUNT = 5'd11;
-  localparam [4:0] WORD_ORBIT_LENGTH = 5'd16;
-  localparam [4:0] WORD_VETO = 5'd17;
-  localparam [4:0] WORD_SAT_CODE = 5'd18;
-  localparam [4:0] WORD_DECISION_TABLE = 5'd19;
-  localparam [4:0] WORD_READOUT_CONFIG = 5'd20;
-  localparam [4:0] WORD_BUSY_CONFIG = 5'd21;
-  localparam [4:0] WORD_TP_CONFIG = 5'd22;
-  localparam [4:0] WORD_TP_REPEAT = 5'd23;
-  localparam [4:0] WORD_RATE_CONFIG = 5'd24;
-  localparam [4:0] WORD_SPY_CONFIG = 5'd25;
-  localparam [4:0] WORD_PLAYBACK_CONFIG = 5'd26;
+  // global register words (address bits 7:2)
+  localparam [5:0] WORD_ID = 6'd0;
+  localparam [5:0] WORD_COMMIT = 6'd1;
+  localparam [5:0] WORD_STATUS = 6'd2;
+  localparam [5:0] WORD_STICKY = 6'd3;
+  localparam [5:0] WORD_IRQ_ENABLE = 6'd4;
+  localparam [5:0] WORD_COMMAND = 6'd5;
+  localparam [5:0] WORD_ORBIT_COUNT = 6'd6;
+  localparam [5:0] WORD_EVENT_NUMBER = 6'd7;
+  localparam [5:0] WORD_OVERFLOW_COUNT = 6'd8;
+  localparam [5:0] WORD_DATA_LOST_COUNT = 6'd9;
+  localparam [5:0] WORD_EVENT_COUNT = 6'd10;
+  localparam [5:0] WORD_LOST_COUNT = 6'd11;
+  localparam [5:0] WORD_ORBIT_LENGTH = 6'd16;
+  localparam [5:0] WORD_VETO = 6'd17;
+  localparam [5:0] WORD_SAT_CODE = 6'd18;
+  localparam [5:0] WORD_DECISION_TABLE = 6'd19;
+  localparam [5:0] WORD_READOUT_CONFIG = 6'd20;
+  localparam [5:0] WORD_BUSY_CONFIG = 6'd21;
+  localparam [5:0] WORD_TP_CONFIG = 6'd22;
+  localparam [5:0] WORD_TP_REPEAT = 6'd23;
+  localparam [5:0] WORD_RATE_CONFIG = 6'd24;
+  localparam [5:0] WORD_SPY_CONFIG = 6'd25;
+  localparam [5:0] WORD_PLAYBACK_CONFIG = 6'd26;
+  localparam [5:0] WORD_LEARN_CONFIG = 6'd28;
+  localparam [5:0] WORD_LEARN_STATUS = 6'd29;
+  localparam [5:0] WORD_INSTALL_COUNT = 6'd30;
+  localparam [5:0] WORD_DISCARD_COUNT = 6'd31;
+  localparam [5:0] WORD_TABLE_ADDR = 6'd32;
+  localparam [5:0] WORD_TABLE_DATA = 6'd33;
+
+  // LEARN_MASK words 40 to 47 share address bits 7:5
+  localparam [2:0] LEARN_MASK_PAGE = 3'b101;
 
   // lane block words beyond the shared ones
   localparam [3:0] WORD_SPY_ADDR = 4'd4;
   localparam [3:0] WORD_SPY_DATA = 4'd5;
   localparam [3:0] WORD_PLAYBACK_ADDR = 4'd6;
   localparam [3:0] WORD_PLAYBACK_DATA = 4'd7;
-  localparam [3:0] WORD_CHANNEL_SPARE = 4'd14;
 
   // address regions
-  localparam [1:0] REGION_GLOBAL = 2'd0;
-  localparam [1:0] REGION_RATE = 2'd1;
-  localparam [1:0] REGION_CHANNEL = 2'd2;
-  localparam [1:0] REGION_PATTERN = 2'd3;
+  localparam [2:0] REGION_GLOBAL = 3'd0;
+  localparam [2:0] REGION_RATE = 3'd1;
+  localparam [2:0] REGION_CHANNEL = 3'd2;
+  localparam [2:0] REGION_PATTERN = 3'd3;
+  localparam [2:0] REGION_TABLE = 3'd4;
 
-  // sticky flags set by pulses
+  // sticky flags set by pulses, bits 4:0 of STICKY
   localparam STICKY_PULSES = 5;
-  localparam IRQ_SOURCES = 7;
+  localparam IRQ_SOURCES = 8;
 
   // read back-end states
   localparam [2:0] READ_IDLE = 3'd0;
@@ -169,6 +202,7 @@ module eb_regs #(
   localparam [2:0] READ_CFG_ISSUE = 3'd3;
   localparam [2:0] READ_CFG_WAIT = 3'd4;
   localparam [2:0] READ_PATTERN = 3'd5;
+  localparam [2:0] READ_TABLE = 3'd6;
 
   // bunch-pattern port states
   localparam [1:0] PATTERN_IDLE = 2'd0;
@@ -178,24 +212,33 @@ module eb_regs #(
   // Access of one address: {held, writable, readable, region}. Held writes
   // wait for the end of the commit hold-off. Address bits 1:0 are ignored.
   /* verilator lint_off UNUSEDSIGNAL */
-  function [4:0] access_decode;
+  function [5:0] access_decode;
     input [15:0] addr;
     reg readable;
     reg writable;
     reg held;
-    reg [1:0] region;
+    reg [2:0] region;
     begin
       readable = 1'b0;
       writable = 1'b0;
       held     = 1'b0;
       region   = REGION_GLOBAL;
-      if (addr[15:7] == 9'd0) begin
-        case (addr[6:2])
+      if ((addr[15:8] == 8'd0) && (addr[7:5] == LEARN_MASK_PAGE)) begin
+        readable = 1'b1;
+        writable = 1'b1;
+      end else if (addr[15:8] == 8'd0) begin
+        case (addr[7:2])
           WORD_ID, WORD_STATUS, WORD_ORBIT_COUNT, WORD_EVENT_NUMBER,
-          WORD_OVERFLOW_COUNT, WORD_DATA_LOST_COUNT, WORD_EVENT_COUNT, WORD_LOST_COUNT: begin
+          WORD_OVERFLOW_COUNT, WORD_DATA_LOST_COUNT, WORD_EVENT_COUNT, WORD_LOST_COUNT,
+          WORD_LEARN_STATUS, WORD_INSTALL_COUNT, WORD_DISCARD_COUNT: begin
             readable = 1'b1;
           end
-          WORD_STICKY, WORD_IRQ_ENABLE: begin
+          WORD_STICKY, WORD_IRQ_ENABLE, WORD_LEARN_CONFIG, WORD_TABLE_ADDR: begin
+            readable = 1'b1;
+            writable = 1'b1;
+          end
+          WORD_TABLE_DATA: begin
+            region   = REGION_TABLE;
             readable = 1'b1;
             writable = 1'b1;
           end
@@ -230,8 +273,6 @@ module eb_regs #(
             `EB_WORD_CH_STATUS: begin
               readable = 1'b1;
               writable = 1'b1;
-            end
-            WORD_CHANNEL_SPARE: begin
             end
             default: begin
               readable = 1'b1;
@@ -283,12 +324,16 @@ module eb_regs #(
   wire        wr_accept;
   reg         wr_done_reg;
   reg         wr_error_reg;
+  wire        rd_hold;
   wire        rd_req_valid;
   wire [15:0] rd_req_addr;
   reg         rd_done;
   reg         rd_error;
   reg  [31:0] rd_data;
   reg  [ 2:0] read_state_reg;
+  reg  [ 2:0] rd_region_reg;
+  reg         rd_readable_reg;
+  wire        rd_table_pending;
 
   eb_axil_slave #(
       .ADDR_W(16),
@@ -321,6 +366,7 @@ module eb_regs #(
       .wr_accept     (wr_accept),
       .wr_done       (wr_done_reg),
       .wr_error      (wr_error_reg),
+      .rd_hold       (rd_hold),
       .rd_req_valid  (rd_req_valid),
       .rd_req_addr   (rd_req_addr),
       .rd_done       (rd_done),
@@ -330,13 +376,13 @@ module eb_regs #(
 
   // write decode, registered while the request waits
   reg        wr_decoded_reg;
-  reg  [1:0] wr_region_reg;
+  reg  [2:0] wr_region_reg;
   reg        wr_writable_reg;
   reg        wr_held_reg;
 
   // a write never looks at the readable bit
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [4:0] wr_access = access_decode(wr_req_addr);
+  wire [5:0] wr_access = access_decode(wr_req_addr);
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -348,9 +394,9 @@ module eb_regs #(
   end
 
   always @(posedge clk) begin
-    wr_region_reg   <= wr_access[1:0];
-    wr_writable_reg <= wr_access[3];
-    wr_held_reg     <= wr_access[4];
+    wr_region_reg   <= wr_access[2:0];
+    wr_writable_reg <= wr_access[4];
+    wr_held_reg     <= wr_access[5];
   end
 
   // bunch-pattern port
@@ -417,30 +463,135 @@ module eb_regs #(
   wire pattern_write_go = (pattern_state_reg == PATTERN_REQUEST) && !pattern_owner_read_reg &&
       bp_req_ready;
 
+  // A TABLE_DATA write is taken only while no TABLE_DATA read is between its
+  // AR handshake and its answer, so the slices see one access at a time.
   assign wr_req_ready = wr_decoded_reg &&
-      ((wr_region_reg == REGION_PATTERN) ? pattern_write_go : !(wr_held_reg && commit_holdoff));
+      ((wr_region_reg == REGION_PATTERN) ? pattern_write_go :
+       (wr_region_reg == REGION_TABLE) ? !rd_table_pending : !(wr_held_reg && commit_holdoff));
 
   // write actions
-  wire       wr_ok = wr_accept && wr_writable_reg;
-  wire       wr_global = wr_ok && (wr_region_reg == REGION_GLOBAL);
-  wire       wr_channel = wr_ok && (wr_region_reg == REGION_CHANNEL);
-  wire [4:0] wr_word = wr_req_addr[6:2];
+  wire wr_ok = wr_accept && wr_writable_reg;
+  wire wr_global = wr_ok && (wr_region_reg == REGION_GLOBAL);
+  wire wr_channel = wr_ok && (wr_region_reg == REGION_CHANNEL);
+  wire [5:0] wr_word = wr_req_addr[7:2];
   wire [4:0] wr_low_bits = wr_req_strb[0] ? wr_req_data[4:0] : 5'd0;
 
-  wire       commit_write = wr_global && (wr_word == WORD_COMMIT);
-  wire       sticky_write = wr_global && (wr_word == WORD_STICKY);
-  wire       command_write = wr_global && (wr_word == WORD_COMMAND);
-  wire       counters_clear = command_write && wr_low_bits[4];
+  wire commit_write = wr_global && (wr_word == WORD_COMMIT);
+  wire sticky_write = wr_global && (wr_word == WORD_STICKY);
+  wire command_write = wr_global && (wr_word == WORD_COMMAND);
+  wire counters_clear = command_write && wr_low_bits[4];
+  wire discard_clear = sticky_write && wr_req_strb[0] && wr_req_data[`EB_STICKY_LEARN_DISCARD];
+
+  // table address, stepped by every completed TABLE_DATA access
+  reg [`EB_BUNCH_ADDR_W-1:0] table_x_reg;
+  reg [`EB_CHANNEL_G_W-1:0] table_g_reg;
+  reg table_increment_reg;
+  wire table_done;
+
+  wire [31:0] table_addr_word = {table_increment_reg, 7'd0, table_g_reg, 4'd0, table_x_reg};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] table_addr_merged = merge_bytes(table_addr_word, wr_req_data, wr_req_strb);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_x_reg         <= {`EB_BUNCH_ADDR_W{1'b0}};
+      table_g_reg         <= {`EB_CHANNEL_G_W{1'b0}};
+      table_increment_reg <= 1'b0;
+    end else if (wr_global && (wr_word == WORD_TABLE_ADDR)) begin
+      table_x_reg         <= table_addr_merged[11:0];
+      table_g_reg         <= table_addr_merged[23:16];
+      table_increment_reg <= table_addr_merged[31];
+    end else if (table_done && table_increment_reg) begin
+      table_x_reg <= table_x_reg + 1'b1;
+    end
+  end
+
+  // Channel g = 16q + r lies in slice q, or in slice q + 1 exactly when
+  // q + r >= 15 (true for every g below 240). The channel within the slice is
+  // then g + slice modulo 16.
+  wire [3:0] table_g_high = table_g_reg[7:4];
+  wire [3:0] table_g_low = table_g_reg[3:0];
+  wire [4:0] table_digit_sum = {1'b0, table_g_high} + {1'b0, table_g_low};
+  wire [3:0] table_g_slice = table_g_high + {3'd0, (table_digit_sum >= 5'd15)};
+  wire [3:0] table_g_channel = table_g_low + table_g_slice;
+  wire table_g_exists = ({1'b0, table_g_reg} < CHANNEL_LIMIT);
+
+  // table port
+  reg table_busy_reg;
+  reg table_req_reg;
+  reg table_write_reg;
+  reg [3:0] table_slice_reg;
+  reg [3:0] table_channel_reg;
+  reg [`EB_BUNCH_ADDR_W-1:0] table_crossing_reg;
+  reg [`EB_CORR_W-1:0] table_wdata_reg;
+  reg [`EB_CORR_W-1:0] table_wmask_reg;
+
+  wire table_write_access = wr_accept && (wr_region_reg == REGION_TABLE);
+  wire table_read_access = (read_state_reg == READ_DECODE) && rd_readable_reg &&
+      (rd_region_reg == REGION_TABLE);
+  wire table_write_start = table_write_access && table_g_exists;
+  wire table_read_start = table_read_access && table_g_exists;
+  wire [`EB_CORR_W-1:0] table_strobe_mask = {
+    {(`EB_CORR_W - 8) {wr_req_strb[1]}}, {8{wr_req_strb[0]}}
+  };
+
+  assign table_done = table_busy_reg && table_ack;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_busy_reg     <= 1'b0;
+      table_req_reg      <= 1'b0;
+      table_write_reg    <= 1'b0;
+      table_slice_reg    <= 4'd0;
+      table_channel_reg  <= 4'd0;
+      table_crossing_reg <= {`EB_BUNCH_ADDR_W{1'b0}};
+      table_wdata_reg    <= {`EB_CORR_W{1'b0}};
+      table_wmask_reg    <= {`EB_CORR_W{1'b0}};
+    end else begin
+      table_req_reg <= table_write_start || table_read_start;
+      if (table_write_start || table_read_start) begin
+        table_busy_reg     <= 1'b1;
+        table_write_reg    <= table_write_start;
+        table_slice_reg    <= table_g_slice;
+        table_channel_reg  <= table_g_channel;
+        table_crossing_reg <= table_x_reg;
+        table_wdata_reg    <= wr_req_data[`EB_CORR_W-1:0];
+        table_wmask_reg    <= table_write_start ? table_strobe_mask : {`EB_CORR_W{1'b0}};
+      end else if (table_done) begin
+        table_busy_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign table_req      = table_req_reg;
+  assign table_write    = table_write_reg;
+  assign table_slice    = table_slice_reg;
+  assign table_channel  = table_channel_reg;
+  assign table_crossing = table_crossing_reg;
+  assign table_wdata    = table_wdata_reg;
+  assign table_wmask    = table_wmask_reg;
+
+  // A TABLE_DATA read that arrived behind a TABLE_DATA write would wait for
+  // the write's answer as well as its own and could miss its response limit,
+  // so no read address is taken while such a write waits or runs.
+  wire rd_table_addr = (rd_req_addr[15:2] == {8'd0, WORD_TABLE_DATA});
+
+  assign rd_hold = (wr_decoded_reg && (wr_region_reg == REGION_TABLE)) ||
+      (table_busy_reg && table_write_reg);
+  assign rd_table_pending = ((read_state_reg == READ_IDLE) && rd_req_valid && rd_table_addr) ||
+      ((read_state_reg == READ_DECODE) && (rd_region_reg == REGION_TABLE)) ||
+      (read_state_reg == READ_TABLE);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_done_reg  <= 1'b0;
       wr_error_reg <= 1'b0;
     end else begin
-      wr_done_reg <= (wr_accept && !(wr_region_reg == REGION_PATTERN)) ||
-          (pattern_rsp && !pattern_owner_read_reg);
+      wr_done_reg <= (wr_accept && (wr_region_reg != REGION_PATTERN) && !table_write_start) ||
+          (pattern_rsp && !pattern_owner_read_reg) || (table_done && table_write_reg);
       if (wr_accept) begin
-        wr_error_reg <= !wr_writable_reg;
+        wr_error_reg <= !wr_writable_reg || (table_write_access && !table_g_exists);
       end
     end
   end
@@ -603,6 +754,7 @@ module eb_regs #(
   // live registers, commands and sticky flags
   reg [IRQ_SOURCES-1:0] irq_enable_reg;
   reg [STICKY_PULSES-1:0] sticky_reg;
+  reg sticky_discard_reg;
   reg commit_request_reg;
   reg [4:0] command_reg;
   reg irq_reg;
@@ -611,15 +763,18 @@ module eb_regs #(
     data_lost, accept_lost, overflow, crossing_error, phase_error
   };
   wire [STICKY_PULSES-1:0] sticky_clear = sticky_write ? wr_low_bits[STICKY_PULSES-1:0] : {STICKY_PULSES{1'b0}};
-  wire [IRQ_SOURCES-1:0] irq_sources = {any_channel_error, any_lane_error, sticky_reg};
+  wire [IRQ_SOURCES-1:0] irq_sources = {
+    sticky_discard_reg, any_channel_error, any_lane_error, sticky_reg
+  };
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] irq_enable_merged = merge_bytes({25'd0, irq_enable_reg}, wr_req_data, wr_req_strb);
+  wire [31:0] irq_enable_merged = merge_bytes({24'd0, irq_enable_reg}, wr_req_data, wr_req_strb);
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (!rst_n) begin
       irq_enable_reg     <= {IRQ_SOURCES{1'b0}};
       sticky_reg         <= {STICKY_PULSES{1'b0}};
+      sticky_discard_reg <= 1'b0;
       commit_request_reg <= 1'b0;
       command_reg        <= 5'd0;
       irq_reg            <= 1'b0;
@@ -629,6 +784,7 @@ module eb_regs #(
       end
       // a new pulse wins over a clear in the same cycle
       sticky_reg         <= (sticky_reg & ~sticky_clear) | sticky_set;
+      sticky_discard_reg <= (sticky_discard_reg && !discard_clear) || learn_discard;
       commit_request_reg <= commit_write && wr_low_bits[0];
       command_reg        <= command_write ? wr_low_bits[4:0] : 5'd0;
       irq_reg            <= |(irq_sources & irq_enable_reg);
@@ -671,6 +827,53 @@ module eb_regs #(
     end
   end
 
+  // learning set-up, live
+  reg learn_enable_reg;
+  reg [`EB_LEARN_K_W-1:0] learn_k_reg;
+  reg [CHANNELS-1:0] learn_mask_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [LEARN_MASK_BITS-1:0] learn_mask_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [31:0] learn_config_word = {20'd0, learn_k_reg, 7'd0, learn_enable_reg};
+  wire [LEARN_MASK_BITS-1:0] learn_mask_words = {
+    {(LEARN_MASK_BITS - CHANNELS) {1'b0}}, learn_mask_reg
+  };
+  wire [2:0] wr_mask_index = wr_req_addr[4:2];
+  wire learn_mask_write = wr_global && (wr_word[5:3] == LEARN_MASK_PAGE);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] learn_config_merged = merge_bytes(learn_config_word, wr_req_data, wr_req_strb);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] learn_mask_merged = merge_bytes(
+      learn_mask_words[{wr_mask_index, 5'd0}+:32], wr_req_data, wr_req_strb
+  );
+
+  // bits of channels beyond the build fall away here
+  always @(*) begin
+    learn_mask_next = learn_mask_words;
+    learn_mask_next[{wr_mask_index, 5'd0}+:32] = learn_mask_merged;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      learn_enable_reg <= 1'b0;
+      learn_k_reg      <= {`EB_LEARN_K_W{1'b0}};
+      learn_mask_reg   <= {CHANNELS{1'b0}};
+    end else begin
+      if (wr_global && (wr_word == WORD_LEARN_CONFIG)) begin
+        learn_enable_reg <= learn_config_merged[0];
+        learn_k_reg      <= learn_config_merged[11:8];
+      end
+      if (learn_mask_write) begin
+        learn_mask_reg <= learn_mask_next[CHANNELS-1:0];
+      end
+    end
+  end
+
+  assign learn_enable = learn_enable_reg;
+  assign learn_k      = learn_k_reg;
+  assign learn_mask   = learn_mask_reg;
+
   // rate meters
   wire [15:0] rate_count;
 
@@ -688,24 +891,22 @@ module eb_regs #(
   );
 
   // read decode and global read select, registered as the request arrives
-  reg  [ 1:0] rd_region_reg;
-  reg         rd_readable_reg;
   reg  [31:0] rd_global_reg;
   reg  [31:0] rd_global_value;
   reg  [ 1:0] cfg_wait_reg;
 
   // a read never looks at the writable and held bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ 4:0] rd_access = access_decode(rd_req_addr);
+  wire [ 5:0] rd_access = access_decode(rd_req_addr);
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(*) begin
-    case (rd_req_addr[6:2])
+    case (rd_req_addr[7:2])
       WORD_ID:              rd_global_value = ID_VALUE;
       WORD_COMMIT:          rd_global_value = {29'd0, pattern_busy, commit_holdoff, commit_pending};
       WORD_STATUS:          rd_global_value = {29'd0, all_lanes_locked, busy, synchronized};
-      WORD_STICKY:          rd_global_value = {25'd0, irq_sources};
-      WORD_IRQ_ENABLE:      rd_global_value = {25'd0, irq_enable_reg};
+      WORD_STICKY:          rd_global_value = {24'd0, irq_sources};
+      WORD_IRQ_ENABLE:      rd_global_value = {24'd0, irq_enable_reg};
       WORD_ORBIT_COUNT:     rd_global_value = {8'd0, orbit_count};
       WORD_EVENT_NUMBER:    rd_global_value = {ecr_count, event_number};
       WORD_OVERFLOW_COUNT:  rd_global_value = overflow_count_reg;
@@ -723,14 +924,29 @@ module eb_regs #(
       WORD_RATE_CONFIG:     rd_global_value = rate_config_word;
       WORD_SPY_CONFIG:      rd_global_value = spy_config_word;
       WORD_PLAYBACK_CONFIG: rd_global_value = playback_config_word;
-      default:              rd_global_value = 32'd0;
+      WORD_LEARN_CONFIG:    rd_global_value = learn_config_word;
+      WORD_LEARN_STATUS: begin
+        rd_global_value = {
+          4'd0, learn_status_orbit, learn_status_channel, 6'd0, learn_installing, learn_collecting
+        };
+      end
+      WORD_INSTALL_COUNT:   rd_global_value = install_count;
+      WORD_DISCARD_COUNT:   rd_global_value = discard_count;
+      WORD_TABLE_ADDR:      rd_global_value = table_addr_word;
+      default: begin
+        if (rd_req_addr[7:5] == LEARN_MASK_PAGE) begin
+          rd_global_value = learn_mask_words[{rd_req_addr[4:2], 5'd0}+:32];
+        end else begin
+          rd_global_value = 32'd0;
+        end
+      end
     endcase
   end
 
   always @(posedge clk) begin
     if (read_state_reg == READ_IDLE) begin
-      rd_region_reg   <= rd_access[1:0];
-      rd_readable_reg <= rd_access[2];
+      rd_region_reg   <= rd_access[2:0];
+      rd_readable_reg <= rd_access[3];
       rd_global_reg   <= rd_global_value;
     end
   end
@@ -802,6 +1018,15 @@ module eb_regs #(
             REGION_CHANNEL: begin
               read_state_next = READ_CFG_ISSUE;
             end
+            REGION_TABLE: begin
+              if (table_g_exists) begin
+                read_state_next = READ_TABLE;
+              end else begin
+                rd_done         = 1'b1;
+                rd_error        = 1'b1;
+                read_state_next = READ_IDLE;
+              end
+            end
             default: begin
               read_state_next = READ_PATTERN;
             end
@@ -822,6 +1047,13 @@ module eb_regs #(
         if (cfg_wait_reg == CFG_READ_CYCLES[1:0]) begin
           rd_done         = 1'b1;
           rd_data         = cfg_rdata;
+          read_state_next = READ_IDLE;
+        end
+      end
+      READ_TABLE: begin
+        if (table_ack) begin
+          rd_done         = 1'b1;
+          rd_data         = {{(32 - `EB_CORR_W) {table_rdata[`EB_CORR_W-1]}}, table_rdata};
           read_state_next = READ_IDLE;
         end
       end
