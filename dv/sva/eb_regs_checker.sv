@@ -1,4 +1,4 @@
-// Assertions on the AXI4-Lite, configuration-bus and bunch-pattern ports of eb_regs
+// Assertions on the AXI4-Lite, configuration-bus, bunch-pattern and table ports of eb_regs
 
 // port gate of the chip, absent in a unit testbench
 `ifndef EB_SVA_PORTS_OPEN
@@ -38,6 +38,14 @@ module eb_regs_checker #(
     input logic [31:0] bp_req_wdata,
     input logic [ 3:0] bp_req_wstrb,
     input logic        bp_rsp_valid,
+    input logic        table_req,
+    input logic        table_write,
+    input logic [ 3:0] table_slice,
+    input logic [ 3:0] table_channel,
+    input logic [11:0] table_crossing,
+    input logic [12:0] table_wdata,
+    input logic [12:0] table_wmask,
+    input logic        table_ack,
     input logic        commit_holdoff,
     input logic        irq
 );
@@ -61,15 +69,15 @@ module eb_regs_checker #(
 
   // Shadow registers and COMMIT, whose writes wait for the end of the hold-off
   function automatic logic held_address(logic [15:2] addr);
-    logic [4:0] word;
+    logic [5:0] word;
     logic [3:0] slot;
     logic [3:0] channel_word;
-    word = addr[6:2];
+    word = addr[7:2];
     slot = addr[9:6];
     channel_word = addr[5:2];
-    if (addr[15:7] == 0) return (word == 5'd1) || (word >= 5'd16 && word <= 5'd26);
+    if (addr[15:8] == 0) return (word == 6'd1) || (word >= 6'd16 && word <= 6'd26);
     if (addr[15:14] == 2'b01 && int'(addr[13:10]) < NUM_SLICES && slot != 4'd15)
-      return channel_word <= 4'd2 || (channel_word >= 4'd5 && channel_word <= 4'd13);
+      return channel_word <= 4'd2 || (channel_word >= 4'd5 && channel_word <= 4'd14);
     return 1'b0;
   endfunction
 
@@ -86,18 +94,21 @@ module eb_regs_checker #(
   int  w_open;
   int  ar_open;
   int  bp_open;
+  int  table_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aw_open <= 0;
-      w_open  <= 0;
-      ar_open <= 0;
-      bp_open <= 0;
+      aw_open    <= 0;
+      w_open     <= 0;
+      ar_open    <= 0;
+      bp_open    <= 0;
+      table_open <= 0;
     end else begin
-      aw_open <= aw_open + int'(aw_handshake) - int'(b_handshake);
-      w_open  <= w_open + int'(w_handshake) - int'(b_handshake);
-      ar_open <= ar_open + int'(ar_handshake) - int'(r_handshake);
-      bp_open <= bp_open + int'(bp_handshake) - int'(bp_rsp_valid);
+      aw_open    <= aw_open + int'(aw_handshake) - int'(b_handshake);
+      w_open     <= w_open + int'(w_handshake) - int'(b_handshake);
+      ar_open    <= ar_open + int'(ar_handshake) - int'(r_handshake);
+      bp_open    <= bp_open + int'(bp_handshake) - int'(bp_rsp_valid);
+      table_open <= table_open + int'(table_req) - int'(table_ack && table_open > 0);
     end
   end
 
@@ -205,6 +216,32 @@ module eb_regs_checker #(
   assert property (@(posedge clk) bp_rsp_valid |-> bp_open == 1)
   else $error("eb_regs: pattern response without a request");
 
+  // table port
+  a_table_one_request :
+  assert property (@(posedge clk) table_req |-> table_open == 0)
+  else $error("eb_regs: table request while one is outstanding");
+
+  a_table_request_held :
+  assert property (@(posedge clk) (table_req || table_open > 0) && !table_ack |=> $stable(
+      table_write
+  ) && $stable(
+      table_slice
+  ) && $stable(
+      table_channel
+  ) && $stable(
+      table_crossing
+  ) && $stable(
+      table_wdata
+  ) && $stable(
+      table_wmask
+  ))
+  else $error("eb_regs: table request changed before its answer");
+
+  a_table_channel :
+  assert property (@(posedge clk)
+      table_req |-> int'(table_slice) < NUM_SLICES && table_channel < 4'd15)
+  else $error("eb_regs: table request to slice %0d channel %0d", table_slice, table_channel);
+
 endmodule
 
 bind eb_regs eb_regs_checker #(
@@ -240,6 +277,14 @@ bind eb_regs eb_regs_checker #(
     .bp_req_wdata  (bp_req_wdata),
     .bp_req_wstrb  (bp_req_wstrb),
     .bp_rsp_valid  (bp_rsp_valid),
+    .table_req     (table_req),
+    .table_write   (table_write),
+    .table_slice   (table_slice),
+    .table_channel (table_channel),
+    .table_crossing(table_crossing),
+    .table_wdata   (table_wdata),
+    .table_wmask   (table_wmask),
+    .table_ack     (table_ack),
     .commit_holdoff(commit_holdoff),
     .irq           (irq)
 );
