@@ -35,6 +35,8 @@ $(call unit_test, ped, eb_ped_tb, +incdir+rtl dv/unit/ped/eb_ped_tb.f)
 $(call unit_test, satdecide, eb_satdecide_tb, dv/unit/satdecide/eb_satdecide_tb.f)
 $(call unit_test, fir, eb_fir_tb, +incdir+rtl dv/unit/fir/eb_fir_tb.f, +fir_stimulus=$(FIR_STIMULUS) +fir_expected=$(FIR_EXPECTED), $(FIR_EXPECTED))
 $(call unit_test, regs, eb_regs_tb, +incdir+rtl dv/unit/regs/eb_regs_tb.f)
+$(call sim_build, regs_small, eb_regs_tb, +incdir+rtl dv/unit/regs/eb_regs_tb.f, -GNUM_SLICES=4)
+$(call sim_test, regs_small, regs_small)
 $(call unit_test, timing, eb_timing_tb, +incdir+rtl dv/unit/timing/eb_timing_tb.f)
 $(call unit_test, align, eb_align_tb, +incdir+rtl dv/unit/align/eb_align_tb.f)
 

@@ -16,6 +16,20 @@ module eb_regs_tb;
   localparam int KIND_RATE = 2;
   localparam int KIND_CHANNEL = 3;
   localparam int KIND_NONE = 4;
+  localparam int KIND_TABLE = 5;
+
+  // words of the bunch-position correction
+  localparam int WORD_LEARN_CONFIG = 28;
+  localparam int WORD_LEARN_STATUS = 29;
+  localparam int WORD_INSTALL_COUNT = 30;
+  localparam int WORD_DISCARD_COUNT = 31;
+  localparam int WORD_TABLE_ADDR = 32;
+  localparam int WORD_TABLE_DATA = 33;
+  localparam int WORD_LEARN_MASK = 40;
+  localparam logic [15:0] TABLE_ADDR = 16'h0080;
+  localparam logic [15:0] TABLE_DATA = 16'h0084;
+  localparam int GLOBAL_WORDS = 64;
+  localparam int TABLE_RESPONSE_LIMIT = 32;
 
   typedef struct {
     bit readable;
@@ -72,6 +86,27 @@ module eb_regs_tb;
   wire  [              3:0] bp_req_wstrb;
   logic                     bp_rsp_valid;
   logic [             31:0] bp_rsp_rdata;
+
+  // learning and table port
+  wire                      learn_enable;
+  wire  [              3:0] learn_k;
+  wire  [     CHANNELS-1:0] learn_mask;
+  logic                     learn_collecting = 1'b0;
+  logic                     learn_installing = 1'b0;
+  logic [              7:0] learn_status_channel = '0;
+  logic [             11:0] learn_status_orbit = '0;
+  logic [             31:0] install_count = '0;
+  logic [             31:0] discard_count = '0;
+  logic                     learn_discard = 1'b0;
+  wire                      table_req;
+  wire                      table_write;
+  wire  [              3:0] table_slice;
+  wire  [              3:0] table_channel;
+  wire  [             11:0] table_crossing;
+  wire  [             12:0] table_wdata;
+  wire  [             12:0] table_wmask;
+  logic                     table_ack;
+  logic [             12:0] table_rdata;
 
   // shadow outputs
   wire  [             11:0] orbit_length;
@@ -132,87 +167,106 @@ module eb_regs_tb;
   eb_regs #(
       .NUM_SLICES(NUM_SLICES)
   ) dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_axil_awaddr    (awaddr),
-      .s_axil_awvalid   (awvalid),
-      .s_axil_awready   (awready),
-      .s_axil_wdata     (wdata),
-      .s_axil_wstrb     (wstrb),
-      .s_axil_wvalid    (wvalid),
-      .s_axil_wready    (wready),
-      .s_axil_bresp     (bresp),
-      .s_axil_bvalid    (bvalid),
-      .s_axil_bready    (bready),
-      .s_axil_araddr    (araddr),
-      .s_axil_arvalid   (arvalid),
-      .s_axil_arready   (arready),
-      .s_axil_rdata     (rdata),
-      .s_axil_rresp     (rresp),
-      .s_axil_rvalid    (rvalid),
-      .s_axil_rready    (rready),
-      .cfg_write        (cfg_write),
-      .cfg_read         (cfg_read),
-      .cfg_addr         (cfg_addr),
-      .cfg_wdata        (cfg_wdata),
-      .cfg_wstrb        (cfg_wstrb),
-      .cfg_rdata        (cfg_rdata),
-      .orbit_length     (orbit_length),
-      .veto             (veto),
-      .sat_code         (sat_code),
-      .decision_table   (decision_table),
-      .ro_window        (ro_window),
-      .ro_pre           (ro_pre),
-      .ro_latency       (ro_latency),
-      .ro_zs            (ro_zs),
-      .busy_level       (busy_level),
-      .busy_queue       (busy_queue),
-      .tp_crossing      (tp_crossing),
-      .tp_delay         (tp_delay),
-      .tp_count         (tp_count),
-      .tp_spacing       (tp_spacing),
-      .rate_threshold   (rate_threshold),
-      .rate_gate        (rate_gate),
-      .spy_source       (spy_source),
-      .spy_on_accept    (spy_on_accept),
-      .spy_on_test_pulse(spy_on_test_pulse),
-      .spy_post         (spy_post),
-      .playback_enable  (playback_enable),
-      .playback_length  (playback_length),
-      .commit_request   (commit_request),
-      .tp_command       (tp_command),
-      .spy_trigger      (spy_trigger),
-      .spy_arm          (spy_arm),
-      .clear_flags      (clear_flags),
-      .clear_counters   (clear_counters),
-      .bp_req_valid     (bp_req_valid),
-      .bp_req_ready     (bp_req_ready),
-      .bp_req_write     (bp_req_write),
-      .bp_req_addr      (bp_req_addr),
-      .bp_req_wdata     (bp_req_wdata),
-      .bp_req_wstrb     (bp_req_wstrb),
-      .bp_rsp_valid     (bp_rsp_valid),
-      .bp_rsp_rdata     (bp_rsp_rdata),
-      .synchronized     (synchronized),
-      .busy             (busy),
-      .all_lanes_locked (all_lanes_locked),
-      .commit_pending   (commit_pending),
-      .commit_holdoff   (commit_holdoff),
-      .pattern_busy     (pattern_busy),
-      .phase_error      (phase_error),
-      .crossing_error   (crossing_error),
-      .overflow         (overflow),
-      .accept_lost      (accept_lost),
-      .data_lost        (data_lost),
-      .event_sent       (event_sent),
-      .any_lane_error   (any_lane_error),
-      .any_channel_error(any_channel_error),
-      .orbit_count      (orbit_count),
-      .event_number     (event_number),
-      .ecr_count        (ecr_count),
-      .tower_et         (tower_et),
-      .tag_79           (tag_79),
-      .irq              (irq)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_axil_awaddr       (awaddr),
+      .s_axil_awvalid      (awvalid),
+      .s_axil_awready      (awready),
+      .s_axil_wdata        (wdata),
+      .s_axil_wstrb        (wstrb),
+      .s_axil_wvalid       (wvalid),
+      .s_axil_wready       (wready),
+      .s_axil_bresp        (bresp),
+      .s_axil_bvalid       (bvalid),
+      .s_axil_bready       (bready),
+      .s_axil_araddr       (araddr),
+      .s_axil_arvalid      (arvalid),
+      .s_axil_arready      (arready),
+      .s_axil_rdata        (rdata),
+      .s_axil_rresp        (rresp),
+      .s_axil_rvalid       (rvalid),
+      .s_axil_rready       (rready),
+      .cfg_write           (cfg_write),
+      .cfg_read            (cfg_read),
+      .cfg_addr            (cfg_addr),
+      .cfg_wdata           (cfg_wdata),
+      .cfg_wstrb           (cfg_wstrb),
+      .cfg_rdata           (cfg_rdata),
+      .orbit_length        (orbit_length),
+      .veto                (veto),
+      .sat_code            (sat_code),
+      .decision_table      (decision_table),
+      .ro_window           (ro_window),
+      .ro_pre              (ro_pre),
+      .ro_latency          (ro_latency),
+      .ro_zs               (ro_zs),
+      .busy_level          (busy_level),
+      .busy_queue          (busy_queue),
+      .tp_crossing         (tp_crossing),
+      .tp_delay            (tp_delay),
+      .tp_count            (tp_count),
+      .tp_spacing          (tp_spacing),
+      .rate_threshold      (rate_threshold),
+      .rate_gate           (rate_gate),
+      .spy_source          (spy_source),
+      .spy_on_accept       (spy_on_accept),
+      .spy_on_test_pulse   (spy_on_test_pulse),
+      .spy_post            (spy_post),
+      .playback_enable     (playback_enable),
+      .playback_length     (playback_length),
+      .commit_request      (commit_request),
+      .tp_command          (tp_command),
+      .spy_trigger         (spy_trigger),
+      .spy_arm             (spy_arm),
+      .clear_flags         (clear_flags),
+      .clear_counters      (clear_counters),
+      .bp_req_valid        (bp_req_valid),
+      .bp_req_ready        (bp_req_ready),
+      .bp_req_write        (bp_req_write),
+      .bp_req_addr         (bp_req_addr),
+      .bp_req_wdata        (bp_req_wdata),
+      .bp_req_wstrb        (bp_req_wstrb),
+      .bp_rsp_valid        (bp_rsp_valid),
+      .bp_rsp_rdata        (bp_rsp_rdata),
+      .learn_enable        (learn_enable),
+      .learn_k             (learn_k),
+      .learn_mask          (learn_mask),
+      .learn_collecting    (learn_collecting),
+      .learn_installing    (learn_installing),
+      .learn_status_channel(learn_status_channel),
+      .learn_status_orbit  (learn_status_orbit),
+      .install_count       (install_count),
+      .discard_count       (discard_count),
+      .learn_discard       (learn_discard),
+      .table_req           (table_req),
+      .table_write         (table_write),
+      .table_slice         (table_slice),
+      .table_channel       (table_channel),
+      .table_crossing      (table_crossing),
+      .table_wdata         (table_wdata),
+      .table_wmask         (table_wmask),
+      .table_ack           (table_ack),
+      .table_rdata         (table_rdata),
+      .synchronized        (synchronized),
+      .busy                (busy),
+      .all_lanes_locked    (all_lanes_locked),
+      .commit_pending      (commit_pending),
+      .commit_holdoff      (commit_holdoff),
+      .pattern_busy        (pattern_busy),
+      .phase_error         (phase_error),
+      .crossing_error      (crossing_error),
+      .overflow            (overflow),
+      .accept_lost         (accept_lost),
+      .data_lost           (data_lost),
+      .event_sent          (event_sent),
+      .any_lane_error      (any_lane_error),
+      .any_channel_error   (any_channel_error),
+      .orbit_count         (orbit_count),
+      .event_number        (event_number),
+      .ecr_count           (ecr_count),
+      .tower_et            (tower_et),
+      .tag_79              (tag_79),
+      .irq                 (irq)
   );
 
   task automatic fail(input string message);
@@ -231,18 +285,23 @@ module eb_regs_tb;
     int channel_word;
     a = '{readable: 0, writable: 0, held: 0, kind: KIND_NONE};
     word = int'(addr[15:2]);
-    if (addr < 16'h0080) begin
+    if (addr < 16'h0100) begin
       a.kind = KIND_GLOBAL;
       case (word)
-        0, 2, 6, 7, 8, 9, 10, 11: a.readable = 1;
+        0, 2, 6, 7, 8, 9, 10, 11, 29, 30, 31: a.readable = 1;
         1: begin
           a.readable = 1;
           a.writable = 1;
           a.held = 1;
         end
-        3, 4: begin
+        3, 4, 28, 32: begin
           a.readable = 1;
           a.writable = 1;
+        end
+        33: begin
+          a.readable = 1;
+          a.writable = 1;
+          a.kind = KIND_TABLE;
         end
         5: a.writable = 1;
         default: begin
@@ -250,6 +309,9 @@ module eb_regs_tb;
             a.readable = 1;
             a.writable = 1;
             a.held = 1;
+          end else if (word >= 40 && word <= 47) begin
+            a.readable = 1;
+            a.writable = 1;
           end
         end
       endcase
@@ -264,7 +326,7 @@ module eb_regs_tb;
       channel_word = ((int'(addr) - 'h4000) % 'h40) / 4;
       a.kind = KIND_CHANNEL;
       if (slot < 15) begin
-        if (channel_word <= 2 || (channel_word >= 5 && channel_word <= 13)) begin
+        if (channel_word <= 2 || (channel_word >= 5 && channel_word <= 14)) begin
           a.readable = 1;
           a.writable = 1;
           a.held = 1;
@@ -292,9 +354,19 @@ module eb_regs_tb;
   endfunction
 
   // writable field bits and defaults of the global read-write registers
+  // LEARN_MASK bits of the channels the build has
+  function automatic logic [31:0] learn_mask_bits(int word);
+    logic [31:0] bits;
+    for (int b = 0; b < 32; b++) bits[b] = (32 * (word - WORD_LEARN_MASK) + b < CHANNELS);
+    return bits;
+  endfunction
+
   function automatic logic [31:0] global_mask(int word);
+    if (word >= WORD_LEARN_MASK && word < WORD_LEARN_MASK + 8) return learn_mask_bits(word);
     case (word)
-      4: return 32'h0000_007F;
+      4: return 32'h0000_00FF;
+      28: return 32'h0000_0F01;
+      32: return 32'h80FF_0FFF;
       16: return 32'h0000_0FFF;
       17: return 32'h0000_000F;
       18: return 32'h0000_3FFF;
@@ -334,8 +406,9 @@ module eb_regs_tb;
   // ---------------------------------------------------------------------
   // Model of the register state, updated at every write handshake
 
-  logic [31:0] model_reg[32];
+  logic [31:0] model_reg[GLOBAL_WORDS];
   logic [4:0] model_sticky;
+  logic model_discard;
   logic [31:0] model_overflow_count;
   logic [31:0] model_data_lost_count;
   logic [31:0] model_event_count;
@@ -348,23 +421,35 @@ module eb_regs_tb;
 
   wire write_handshake = awvalid && awready && wvalid && wready;
 
-  typedef logic [31:0] word_array_t[32];
+  typedef logic [31:0] word_array_t[GLOBAL_WORDS];
 
   function automatic word_array_t default_registers();
     word_array_t r;
-    for (int w = 0; w < 32; w++) r[w] = global_default(w);
+    for (int w = 0; w < GLOBAL_WORDS; w++) r[w] = global_default(w);
     return r;
   endfunction
+
+  // TABLE_DATA accesses between handshake and response, and whether their
+  // channel exists, so that the model steps x when they complete
+  logic table_write_open = 1'b0;
+  logic table_read_open = 1'b0;
+  logic table_write_exists;
+  logic table_read_exists;
 
   always @(posedge clk) begin
     logic [4:0] sticky_clear;
     logic counters_clear;
-    logic [31:0] next_reg[32];
+    logic [31:0] next_reg[GLOBAL_WORDS];
+    logic discard_clear;
+    logic table_steps;
     access_t a;
     int word;
     if (!rst_n) begin
       model_reg <= default_registers();
       model_sticky <= '0;
+      model_discard <= 1'b0;
+      table_write_open <= 1'b0;
+      table_read_open <= 1'b0;
       model_overflow_count <= '0;
       model_data_lost_count <= '0;
       model_event_count <= '0;
@@ -388,8 +473,27 @@ module eb_regs_tb;
         fail($sformatf("commit_request %b, expected %b", commit_request, model_commit));
 
       sticky_clear = '0;
+      discard_clear = 1'b0;
       counters_clear = 1'b0;
       next_reg = model_reg;
+
+      // x steps once per completed TABLE_DATA access to an existing channel
+      table_steps = 1'b0;
+      if (table_write_open && bvalid && bready) begin
+        table_write_open <= 1'b0;
+        table_steps = table_write_exists;
+      end
+      if (table_read_open && rvalid && rready) begin
+        table_read_open <= 1'b0;
+        table_steps = table_steps || table_read_exists;
+      end
+      if (table_steps && model_reg[WORD_TABLE_ADDR][31])
+        next_reg[WORD_TABLE_ADDR][11:0] = model_reg[WORD_TABLE_ADDR][11:0] + 12'd1;
+      if (arvalid && arready && araddr == TABLE_DATA) begin
+        table_read_open   <= 1'b1;
+        table_read_exists <= int'(model_reg[WORD_TABLE_ADDR][23:16]) < CHANNELS;
+      end
+
       model_command <= '0;
       model_commit  <= 1'b0;
       if (write_handshake) begin
@@ -397,10 +501,17 @@ module eb_regs_tb;
         a = classify(awaddr);
         word = int'(awaddr[15:2]);
         if (a.held && commit_holdoff) held_writes_in_holdoff++;
+        if (a.kind == KIND_TABLE) begin
+          table_write_open   <= 1'b1;
+          table_write_exists <= int'(model_reg[WORD_TABLE_ADDR][23:16]) < CHANNELS;
+        end
         if (a.kind == KIND_GLOBAL && a.writable) begin
           case (word)
             1: model_commit <= wstrb[0] && wdata[0];
-            3: sticky_clear = wstrb[0] ? wdata[4:0] : 5'd0;
+            3: begin
+              sticky_clear  = wstrb[0] ? wdata[4:0] : 5'd0;
+              discard_clear = wstrb[0] && wdata[7];
+            end
             5: begin
               model_command <= wstrb[0] ? wdata[4:0] : 5'd0;
               counters_clear = wstrb[0] && wdata[4];
@@ -409,9 +520,11 @@ module eb_regs_tb;
           endcase
         end
       end
-      model_irq <= |({any_channel_error, any_lane_error, model_sticky} & model_reg[4][6:0]);
+      model_irq <= |({model_discard, any_channel_error, any_lane_error, model_sticky} &
+                     model_reg[4][7:0]);
       model_sticky <= (model_sticky & ~sticky_clear) |
           {data_lost, accept_lost, overflow, crossing_error, phase_error};
+      model_discard <= (model_discard && !discard_clear) || learn_discard;
       model_overflow_count <= counters_clear ? 0 : model_overflow_count + overflow;
       model_data_lost_count <= counters_clear ? 0 : model_data_lost_count + data_lost;
       model_event_count <= counters_clear ? 0 : model_event_count + event_sent;
@@ -425,13 +538,19 @@ module eb_regs_tb;
       0: return {16'hEB50, 8'(NUM_SLICES), 4'd1, 4'd0};
       1: return {29'd0, pattern_busy, commit_holdoff, commit_pending};
       2: return {29'd0, all_lanes_locked, busy, synchronized};
-      3: return {25'd0, any_channel_error, any_lane_error, model_sticky};
+      3: return {24'd0, model_discard, any_channel_error, any_lane_error, model_sticky};
       6: return {8'd0, orbit_count};
       7: return {ecr_count, event_number};
       8: return model_overflow_count;
       9: return model_data_lost_count;
       10: return model_event_count;
       11: return model_lost_count;
+      29:
+      return {
+        4'd0, learn_status_orbit, learn_status_channel, 6'd0, learn_installing, learn_collecting
+      };
+      30: return install_count;
+      31: return discard_count;
       default: return model_reg[word];
     endcase
   endfunction
@@ -458,6 +577,18 @@ module eb_regs_tb;
         fail($sformatf(
              "shadow output of word 0x%02x is 0x%08x, expected 0x%08x", word * 4, seen, expected));
     end
+    if ({learn_k, learn_enable} !== {model_reg[WORD_LEARN_CONFIG][11:8], model_reg[WORD_LEARN_CONFIG][0]})
+      fail($sformatf(
+           "learn_k %0d enable %b against LEARN_CONFIG 0x%08x",
+           learn_k,
+           learn_enable,
+           model_reg[WORD_LEARN_CONFIG]
+           ));
+    for (int g = 0; g < CHANNELS; g++)
+      if (learn_mask[g] !== model_reg[WORD_LEARN_MASK+g/32][g%32]) begin
+        fail($sformatf("learn_mask bit %0d is %b", g, learn_mask[g]));
+        break;
+      end
   endtask
 
   // ---------------------------------------------------------------------
@@ -545,6 +676,122 @@ module eb_regs_tb;
       if (pattern_countdown == 1) begin
         bp_rsp_valid <= 1'b1;
         bp_rsp_rdata <= pattern_data;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Table-port responder standing in for eb_top and the slices. Entries never
+  // written read as a fixed scramble of their address. The answer comes
+  // table_delay_min to table_delay_max cycles after the request.
+
+  logic [12:0] table_store[int];
+  int table_delay_min = 1;
+  int table_delay_max = 24;
+  int table_requests = 0;
+  int table_countdown = 0;
+  logic table_open = 1'b0;
+  logic table_seen_write;
+  logic [3:0] table_seen_slice;
+  logic [3:0] table_seen_channel;
+  logic [11:0] table_seen_crossing;
+  logic [12:0] table_seen_wdata;
+  logic [12:0] table_seen_wmask;
+
+  function automatic int table_key(int slice, int channel, int crossing);
+    return (slice * 16 + channel) * 4096 + crossing;
+  endfunction
+
+  function automatic logic [12:0] table_entry(int key);
+    if (table_store.exists(key)) return table_store[key];
+    return 13'((key * 32'h9E37_79B1) >> 11);
+  endfunction
+
+  // entry (g, x) as the specification names it
+  function automatic logic [12:0] table_entry_g(int g, int x);
+    return table_entry(table_key(g / 15, g % 15, x));
+  endfunction
+
+  initial begin
+    table_ack   = 1'b0;
+    table_rdata = '0;
+  end
+
+  task automatic table_answer();
+    int key = table_key(
+        int'(table_seen_slice), int'(table_seen_channel), int'(table_seen_crossing)
+    );
+    logic [12:0] old_value = table_entry(key);
+    table_ack <= 1'b1;
+    if (table_seen_write) begin
+      table_store[key] = (old_value & ~table_seen_wmask) | (table_seen_wdata & table_seen_wmask);
+      table_rdata <= '0;
+    end else begin
+      table_rdata <= old_value;
+    end
+    table_open = 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    table_ack   <= 1'b0;
+    table_rdata <= '0;
+    if (!rst_n) begin
+      table_open = 1'b0;
+    end else if (table_req) begin
+      if (table_open) fail("table request while one is outstanding");
+      if (int'(table_slice) >= NUM_SLICES || table_channel >= 4'd15)
+        fail($sformatf("table request to slice %0d channel %0d", table_slice, table_channel));
+      table_requests++;
+      table_open = 1'b1;
+      table_seen_write = table_write;
+      table_seen_slice = table_slice;
+      table_seen_channel = table_channel;
+      table_seen_crossing = table_crossing;
+      table_seen_wdata = table_wdata;
+      table_seen_wmask = table_wmask;
+      table_countdown = $urandom_range(table_delay_min, table_delay_max) - 1;
+      if (table_countdown == 0) table_answer();
+    end else if (table_open) begin
+      if ({table_write, table_slice, table_channel, table_crossing, table_wdata, table_wmask} !==
+          {table_seen_write, table_seen_slice, table_seen_channel, table_seen_crossing,
+           table_seen_wdata, table_seen_wmask})
+        fail("table request fields changed before the answer");
+      table_countdown--;
+      if (table_countdown == 0) table_answer();
+    end
+  end
+
+  // response time of every TABLE_DATA access, from the later of AW and W
+  // (taken together by this slave) or from AR
+  int table_write_start = -1;
+  int table_read_start = -1;
+  int table_write_worst = 0;
+  int table_read_worst = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_write_start = -1;
+      table_read_start  = -1;
+    end else begin
+      if (awvalid && awready && awaddr == TABLE_DATA) table_write_start = cycle;
+      if (arvalid && arready && araddr == TABLE_DATA) table_read_start = cycle;
+      if (bvalid && table_write_start >= 0) begin
+        if (cycle - table_write_start > table_write_worst)
+          table_write_worst = cycle - table_write_start;
+        if (cycle - table_write_start > TABLE_RESPONSE_LIMIT)
+          fail($sformatf(
+               "TABLE_DATA write answered %0d cycles after its handshake", cycle - table_write_start
+               ));
+        table_write_start = -1;
+      end
+      if (rvalid && table_read_start >= 0) begin
+        if (cycle - table_read_start > table_read_worst)
+          table_read_worst = cycle - table_read_start;
+        if (cycle - table_read_start > TABLE_RESPONSE_LIMIT)
+          fail($sformatf(
+               "TABLE_DATA read answered %0d cycles after its handshake", cycle - table_read_start
+               ));
+        table_read_start = -1;
       end
     end
   end
@@ -820,8 +1067,9 @@ module eb_regs_tb;
 
   // every global register after reset, and the shadow outputs
   task automatic test_reset_values();
-    for (int word = 0; word < 32; word++) begin
+    for (int word = 0; word < GLOBAL_WORDS; word++) begin
       access_t a = classify(16'(word * 4));
+      if (a.kind == KIND_TABLE) continue;
       if (a.readable) read_expect(16'(word * 4), expected_global(word), OKAY);
       else read_expect(16'(word * 4), 32'd0, SLVERR);
     end
@@ -834,29 +1082,37 @@ module eb_regs_tb;
   task automatic test_access_types();
     int writes_before;
     int pattern_before;
+    int table_before;
     logic [15:0] addr;
     logic [31:0] data;
-    writes_before    = cfg_writes + cfg_reads;
-    pattern_before   = pattern_requests;
+    writes_before        = cfg_writes + cfg_reads;
+    pattern_before       = pattern_requests;
+    table_before         = table_requests;
     // status values seen live
-    synchronized     = 1'b1;
-    all_lanes_locked = 1'b1;
-    orbit_count      = 24'hABCDEF;
-    event_number     = 24'h123456;
-    ecr_count        = 8'h9A;
-    commit_pending   = 1'b1;
-    pattern_busy     = 1'b1;
-    for (int word = 0; word < 32; word++) begin
+    synchronized         = 1'b1;
+    all_lanes_locked     = 1'b1;
+    orbit_count          = 24'hABCDEF;
+    event_number         = 24'h123456;
+    ecr_count            = 8'h9A;
+    commit_pending       = 1'b1;
+    pattern_busy         = 1'b1;
+    learn_collecting     = 1'b1;
+    learn_status_channel = 8'hC5;
+    learn_status_orbit   = 12'hA5B;
+    install_count        = 32'h8000_0001;
+    discard_count        = 32'h7FFF_FFFE;
+    for (int word = 0; word < GLOBAL_WORDS; word++) begin
       access_t a = classify(16'(word * 4));
       addr = 16'(word * 4);
       data = $urandom;
+      if (a.kind == KIND_TABLE) continue;
       if (!a.writable)
         write_expect(addr, data, 4'hF, SLVERR, $urandom_range(0, 2), $urandom_range(0, 3));
       if (a.readable) read_expect(addr, expected_global(word), OKAY);
       else read_expect(addr, 32'd0, SLVERR);
     end
     // whole map outside the channel blocks
-    for (int word = 32; word < 'h1000; word += 1 + $urandom_range(0, 6)) begin
+    for (int word = GLOBAL_WORDS; word < 'h1000; word += 1 + $urandom_range(0, 6)) begin
       access_t a;
       addr = 16'(word * 4);
       a = classify(addr);
@@ -883,20 +1139,28 @@ module eb_regs_tb;
     if (cfg_writes + cfg_reads != writes_before)
       fail("refused access reached the configuration bus");
     if (pattern_requests != pattern_before) fail("refused access reached the pattern port");
-    for (int word = 0; word < 32; word++) begin
+    if (table_requests != table_before) fail("refused access reached the table port");
+    for (int word = 0; word < GLOBAL_WORDS; word++) begin
       access_t a = classify(16'(word * 4));
-      if (a.readable) read_expect(16'(word * 4), expected_global(word), OKAY);
+      if (a.readable && a.kind == KIND_GLOBAL)
+        read_expect(16'(word * 4), expected_global(word), OKAY);
     end
     check_wires();
-    synchronized     = 1'b0;
-    all_lanes_locked = 1'b0;
-    commit_pending   = 1'b0;
-    pattern_busy     = 1'b0;
+    learn_collecting     = 1'b0;
+    learn_status_channel = '0;
+    learn_status_orbit   = '0;
+    install_count        = '0;
+    discard_count        = '0;
+    synchronized         = 1'b0;
+    all_lanes_locked     = 1'b0;
+    commit_pending       = 1'b0;
+    pattern_busy         = 1'b0;
   endtask
 
   // read-write registers with random data, strobes and channel order
   task automatic test_read_write();
-    int words[$] = '{4, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26};
+    int words[$] = '{4, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 28, 32};
+    for (int w = WORD_LEARN_MASK; w < WORD_LEARN_MASK + 8; w++) words.push_back(w);
     for (int round = 0; round < 12; round++) begin
       foreach (words[i]) begin
         int word = words[i];
@@ -916,6 +1180,7 @@ module eb_regs_tb;
       end
     end
     write_expect(16'h0010, 32'd0, 4'hF, OKAY);
+    write_expect(TABLE_ADDR, 32'd0, 4'hF, OKAY);
     check_wires();
   endtask
 
@@ -953,6 +1218,7 @@ module eb_regs_tb;
   // A pulse or increment lands exactly in the cycle of a STICKY or COMMAND
   // write handshake when the write of addr is about to be taken.
   logic collide_enable = 1'b0;
+  logic collide_discard = 1'b0;
   logic [15:0] collide_addr;
 
   always @(negedge clk) begin
@@ -960,9 +1226,11 @@ module eb_regs_tb;
     if (collide_enable && awvalid && wvalid && awready && awaddr == collide_addr) begin
       {data_lost, accept_lost, overflow, crossing_error, phase_error} = 5'h1F;
       event_sent = 1'b1;
+      learn_discard = collide_discard;
     end else if (collide_enable) begin
       {data_lost, accept_lost, overflow, crossing_error, phase_error} = 5'h00;
       event_sent = 1'b0;
+      learn_discard = 1'b0;
     end
   end
 
@@ -1047,6 +1315,355 @@ module eb_regs_tb;
     wait_cycles(2);
   endtask
 
+  // LEARN_CONFIG and LEARN_MASK as the engine sees them, LEARN_STATUS and the
+  // two counters as it drives them
+  task automatic test_learning_registers();
+    write_expect(16'h0070, 32'hFFFF_FFFF, 4'hF, OKAY);
+    read_expect(16'h0070, 32'h0000_0F01, OKAY);
+    check_wires();
+    write_expect(16'h0070, 32'h0000_0D00, 4'h2, OKAY);
+    read_expect(16'h0070, 32'h0000_0D01, OKAY);
+    write_expect(16'h0070, 32'h0000_0000, 4'h1, OKAY);
+    read_expect(16'h0070, 32'h0000_0D00, OKAY);
+    check_wires();
+
+    // every mask bit set, then the bits beyond the build read 0
+    for (int w = WORD_LEARN_MASK; w < WORD_LEARN_MASK + 8; w++) begin
+      write_expect(16'(4 * w), 32'hFFFF_FFFF, 4'hF, OKAY);
+      read_expect(16'(4 * w), learn_mask_bits(w), OKAY);
+    end
+    check_wires();
+    if (learn_mask !== {CHANNELS{1'b1}}) fail("learn_mask not all set");
+    if (CHANNELS == 240) read_expect(16'h00BC, 32'h0000_FFFF, OKAY);
+    if (CHANNELS == 60) begin
+      read_expect(16'h00A4, 32'h0FFF_FFFF, OKAY);
+      read_expect(16'h00A8, 32'h0000_0000, OKAY);
+    end
+    for (int w = WORD_LEARN_MASK; w < WORD_LEARN_MASK + 8; w++) begin
+      write_expect(16'(4 * w), 32'd0, 4'hF, OKAY);
+      read_expect(16'(4 * w), 32'd0, OKAY);
+    end
+    if (learn_mask !== '0) fail("learn_mask not clear");
+
+    // one bit at a time reaches its channel
+    for (int i = 0; i < 24; i++) begin
+      int g = (i < 2) ? i * (CHANNELS - 1) : $urandom_range(0, CHANNELS - 1);
+      write_expect(16'(4 * (WORD_LEARN_MASK + g / 32)), 32'(1) << (g % 32), 4'hF, OKAY);
+      check_wires();
+      if (learn_mask[g] !== 1'b1) fail($sformatf("mask bit of channel %0d not set", g));
+      write_expect(16'(4 * (WORD_LEARN_MASK + g / 32)), 32'd0, 4'hF, OKAY);
+    end
+
+    // status and counters follow the engine and refuse writes
+    for (int i = 0; i < 8; i++) begin
+      {learn_collecting, learn_installing} = 2'(i);
+      learn_status_channel                 = 8'($urandom);
+      learn_status_orbit                   = 12'($urandom);
+      install_count                        = $urandom;
+      discard_count                        = $urandom;
+      for (int w = WORD_LEARN_STATUS; w <= WORD_DISCARD_COUNT; w++) begin
+        write_expect(16'(4 * w), $urandom, 4'hF, SLVERR);
+        read_expect(16'(4 * w), expected_global(w), OKAY);
+      end
+    end
+    learn_collecting = 1'b1;
+    learn_installing = 1'b0;
+    learn_status_channel = 8'd239;
+    learn_status_orbit = 12'd4095;
+    read_expect(16'h0074, 32'h0FFF_EF01, OKAY);
+    {learn_collecting, learn_installing, learn_status_channel, learn_status_orbit} = '0;
+    install_count = '0;
+    discard_count = '0;
+    write_expect(16'h0070, 32'd0, 4'hF, OKAY);
+    check_wires();
+  endtask
+
+  // STICKY bit 7 from learn_discard, its interrupt and its clear
+  task automatic test_discard_sticky();
+    @(negedge clk);
+    learn_discard = 1'b1;
+    @(negedge clk);
+    learn_discard = 1'b0;
+    wait_cycles(2);
+    read_expect(16'h000C, 32'h0000_0080, OKAY);
+    if (irq !== 1'b0) fail("irq high with bit 7 not enabled");
+    write_expect(16'h0010, 32'h0000_0080, 4'h1, OKAY);
+    read_expect(16'h0010, 32'h0000_0080, OKAY);
+    wait_cycles(3);
+    if (irq !== 1'b1) fail("irq low with sticky bit 7 enabled");
+    write_expect(16'h000C, 32'h0000_007F, 4'h1, OKAY);
+    read_expect(16'h000C, 32'h0000_0080, OKAY);
+    write_expect(16'h000C, 32'h0000_0080, 4'h2, OKAY);
+    read_expect(16'h000C, 32'h0000_0080, OKAY);
+    write_expect(16'h000C, 32'h0000_0080, 4'h1, OKAY);
+    read_expect(16'h000C, 32'h0000_0000, OKAY);
+    wait_cycles(3);
+    if (irq !== 1'b0) fail("irq high after clearing sticky bit 7");
+
+    // a clear in the cycle of a new discard leaves the flag set
+    collide_addr    = 16'h000C;
+    collide_discard = 1'b1;
+    collide_enable  = 1'b1;
+    write_expect(16'h000C, 32'h0000_009F, 4'h1, OKAY);
+    collide_enable  = 1'b0;
+    collide_discard = 1'b0;
+    wait_cycles(2);
+    read_expect(16'h000C, 32'h0000_009F, OKAY);
+    write_expect(16'h000C, 32'h0000_009F, 4'h1, OKAY);
+    read_expect(16'h000C, 32'h0000_0000, OKAY);
+    write_expect(16'h0010, 32'd0, 4'hF, OKAY);
+    wait_cycles(2);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // TABLE_DATA through the table port
+
+  function automatic logic [31:0] table_addr_value(int g, int x, logic increment);
+    return {increment, 7'd0, 8'(g), 4'd0, 12'(x)};
+  endfunction
+
+  function automatic logic [31:0] sign_extend(logic [12:0] value);
+    return {{19{value[12]}}, value};
+  endfunction
+
+  task automatic table_point(int g, int x, logic increment);
+    write_expect(TABLE_ADDR, table_addr_value(g, x, increment), 4'hF, OKAY);
+  endtask
+
+  task automatic check_table_request(string what, logic write, int g, int x, int requests_before);
+    if (table_requests != requests_before + 1) begin
+      fail($sformatf(
+           "%s of (%0d, %0d) made %0d table requests", what, g, x, table_requests - requests_before
+           ));
+    end else if (table_seen_write !== write || int'(table_seen_slice) != g / 15 ||
+                 int'(table_seen_channel) != g % 15 || int'(table_seen_crossing) != x) begin
+      fail($sformatf(
+           "%s of (%0d, %0d) went out as write %b slice %0d channel %0d crossing %0d",
+           what,
+           g,
+           x,
+           table_seen_write,
+           table_seen_slice,
+           table_seen_channel,
+           table_seen_crossing
+           ));
+    end
+  endtask
+
+  // strobe 0 covers bits 7:0 and strobe 1 bits 12:8
+  task automatic table_write_check(int g, int x, logic [31:0] data, logic [3:0] strb);
+    logic [12:0] mask = {{5{strb[1]}}, {8{strb[0]}}};
+    logic [12:0] expected = (table_entry_g(g, x) & ~mask) | (data[12:0] & mask);
+    int requests = table_requests;
+    write_expect(TABLE_DATA, data, strb, OKAY, $urandom_range(0, 2), $urandom_range(0, 3));
+    check_table_request("write", 1'b1, g, x, requests);
+    if (table_seen_wmask !== mask || table_seen_wdata !== data[12:0])
+      fail($sformatf(
+           "write of 0x%08x strobes %b sent data 0x%04x mask 0x%04x",
+           data,
+           strb,
+           table_seen_wdata,
+           table_seen_wmask
+           ));
+    if (table_entry_g(g, x) !== expected)
+      fail($sformatf(
+           "entry (%0d, %0d) is 0x%04x after the write, expected 0x%04x",
+           g,
+           x,
+           table_entry_g(
+               g, x
+           ),
+           expected
+           ));
+  endtask
+
+  task automatic table_read_check(int g, int x);
+    logic [12:0] entry = table_entry_g(g, x);
+    int requests = table_requests;
+    read_expect(TABLE_DATA, sign_extend(entry), OKAY);
+    check_table_request("read", 1'b0, g, x, requests);
+  endtask
+
+  task automatic test_table();
+    int g_list[$] = '{0, 1, 14, 15, 16, 29, 30, 44, 45, CHANNELS - 15, CHANNELS - 1};
+    logic [12:0] values[$] = '{
+        13'h0000,
+        13'h0001,
+        13'h07FF,
+        13'h0800,
+        13'h0FFF,
+        13'h1000,
+        13'h1001,
+        13'h1FFF
+    };
+    logic [31:0] extended[$] = '{
+        32'h0000_0000,
+        32'h0000_0001,
+        32'h0000_07FF,
+        32'h0000_0800,
+        32'h0000_0FFF,
+        32'hFFFF_F000,
+        32'hFFFF_F001,
+        32'hFFFF_FFFF
+    };
+    int requests;
+    int g;
+    int x;
+
+    // reset value of TABLE_ADDR, and slice boundaries with no step
+    read_expect(TABLE_ADDR, 32'd0, OKAY);
+    foreach (g_list[i]) begin
+      g = g_list[i];
+      x = (i == 0) ? 0 : (i == 1) ? 4095 : $urandom_range(0, 4095);
+      table_point(g, x, 1'b0);
+      table_read_check(g, x);
+      table_write_check(g, x, $urandom, 4'hF);
+      table_read_check(g, x);
+      read_expect(TABLE_ADDR, table_addr_value(g, x, 1'b0), OKAY);
+    end
+
+    // every channel of the build
+    for (g = 0; g < CHANNELS; g++) begin
+      x = $urandom_range(0, 4095);
+      table_point(g, x, 1'b0);
+      table_write_check(g, x, $urandom, 4'hF);
+      table_read_check(g, x);
+    end
+
+    // sign extension
+    g = CHANNELS / 2;
+    x = 77;
+    table_point(g, x, 1'b0);
+    foreach (values[i]) begin
+      table_write_check(g, x, {19'h7_FFFF ^ 19'(i), values[i]}, 4'hF);
+      read_expect(TABLE_DATA, extended[i], OKAY);
+    end
+
+    // every strobe pattern
+    for (int strb = 0; strb < 16; strb++) begin
+      g = $urandom_range(0, CHANNELS - 1);
+      x = $urandom_range(0, 4095);
+      table_point(g, x, 1'b0);
+      table_write_check(g, x, $urandom, 4'(strb));
+      table_read_check(g, x);
+    end
+
+    // x steps with every access and wraps, g stays
+    g = CHANNELS - 1;
+    table_point(g, 4093, 1'b1);
+    for (int i = 0; i < 6; i++) begin
+      x = (4093 + i) % 4096;
+      if (i % 2 == 0) table_write_check(g, x, $urandom, 4'h3);
+      else table_read_check(g, x);
+      read_expect(TABLE_ADDR, table_addr_value(g, (x + 1) % 4096, 1'b1), OKAY);
+    end
+    table_point(3, 4095, 1'b1);
+    table_read_check(3, 4095);
+    table_read_check(3, 0);
+    read_expect(TABLE_ADDR, table_addr_value(3, 1, 1'b1), OKAY);
+
+    // channels the build does not have
+    foreach (g_list[i]) begin
+      if (i > 2) break;
+      g = (i == 0) ? CHANNELS : (i == 1) ? CHANNELS + 1 : 255;
+      table_point(g, 100, 1'b1);
+      requests = table_requests;
+      write_expect(TABLE_DATA, $urandom, 4'hF, SLVERR);
+      read_expect(TABLE_DATA, 32'd0, SLVERR);
+      if (table_requests != requests) fail($sformatf("access to channel %0d reached the port", g));
+      read_expect(TABLE_ADDR, table_addr_value(g, 100, 1'b1), OKAY);
+    end
+
+    // fixed answer delays, shortest to longest
+    foreach (g_list[i]) begin
+      int delay = (i % 3 == 0) ? 1 : (i % 3 == 1) ? 2 : 24;
+      table_delay_min = delay;
+      table_delay_max = delay;
+      g = g_list[i];
+      x = $urandom_range(0, 4095);
+      table_point(g, x, 1'b0);
+      table_write_check(g, x, $urandom, 4'hF);
+      table_read_check(g, x);
+    end
+    table_delay_min = 1;
+    table_delay_max = 24;
+
+    // a write and a read of one entry at once: the read sees one of the two
+    for (int i = 0; i < 30; i++) begin
+      logic [12:0] old_value;
+      logic [31:0] data;
+      logic [31:0] read_data;
+      logic [ 1:0] resp;
+      g = $urandom_range(0, CHANNELS - 1);
+      x = $urandom_range(0, 4095);
+      data = $urandom;
+      table_point(g, x, 1'b0);
+      old_value = table_entry_g(g, x);
+      fork
+        write_expect(TABLE_DATA, data, 4'hF, OKAY, $urandom_range(0, 2), $urandom_range(0, 3));
+        begin
+          wait_cycles($urandom_range(0, 3));
+          axi_read(TABLE_DATA, read_data, resp);
+        end
+      join
+      if (resp !== OKAY || (read_data !== sign_extend(
+              old_value
+          ) && read_data !== sign_extend(
+              data[12:0]
+          )))
+        fail($sformatf("read of (%0d, %0d) beside its write gave %b 0x%08x", g, x, resp, read_data
+             ));
+      if (table_entry_g(g, x) !== data[12:0]) fail("write beside a read lost");
+    end
+
+    // the same with stepping: each access takes its own x
+    g = 7;
+    x = 1000;
+    table_point(g, x, 1'b1);
+    for (int i = 0; i < 10; i++) begin
+      logic [31:0] read_data;
+      logic [ 1:0] resp;
+      fork
+        write_expect(TABLE_DATA, $urandom, 4'hF, OKAY);
+        axi_read(TABLE_DATA, read_data, resp);
+      join
+      if (resp !== OKAY) fail("stepping read beside a write refused");
+    end
+    read_expect(TABLE_ADDR, table_addr_value(g, x + 20, 1'b1), OKAY);
+
+    // other registers beside a table access, and no hold-off for TABLE_DATA
+    table_delay_min = 24;
+    table_delay_max = 24;
+    g = 100 % CHANNELS;
+    x = 5;
+    table_point(g, x, 1'b0);
+    fork
+      table_write_check(g, x, $urandom, 4'hF);
+      begin
+        wait_cycles(3);
+        read_expect(16'h0044, expected_global(17), OKAY);
+      end
+    join
+    fork
+      table_read_check(g, x);
+      begin
+        wait_cycles(3);
+        write_expect(16'h0048, $urandom, 4'hF, OKAY);
+      end
+    join
+    read_expect(16'h0048, expected_global(18), OKAY);
+    commit_holdoff = 1'b1;
+    table_write_check(g, x, $urandom, 4'hF);
+    table_read_check(g, x);
+    commit_holdoff  = 1'b0;
+    table_delay_min = 1;
+    table_delay_max = 24;
+    table_point(0, 0, 1'b0);
+    check_wires();
+    $display("TABLE_DATA responses at most %0d cycles after a write handshake, %0d after a read",
+             table_write_worst, table_read_worst);
+  endtask
+
   // held writes wait for the end of the hold-off, live ones do not
   task automatic test_holdoff();
     logic [15:0] held_addresses[$];
@@ -1070,9 +1687,9 @@ module eb_regs_tb;
         16'h1000,
         16'h11FC
     };
-    for (int w = 0; w <= 13; w++)
+    for (int w = 0; w <= 14; w++)
       if (w != 3 && w != 4) held_addresses.push_back(16'(channel_base + 4 * w));
-    live_addresses = '{16'h000C, 16'h0010, 16'h0014};
+    live_addresses = '{16'h000C, 16'h0010, 16'h0014, 16'h0070, TABLE_ADDR, 16'h00A0, 16'h00BC};
     live_addresses.push_back(16'(channel_base + 4 * 15));
     live_addresses.push_back(16'('h4000 + 'h3C0 + 4 * 2));
     live_addresses.push_back(16'('h4000 + 'h3C0 + 4 * 4));
@@ -1098,12 +1715,12 @@ module eb_regs_tb;
           if (cfg_writes != cfg_before || pattern_requests != pattern_before)
             fail($sformatf("held write 0x%04x left the block during the hold-off", addr));
           // reads go on during the hold-off
-          if (addr < 16'h0080) read_expect(addr, expected_global(int'(addr[15:2])), OKAY);
+          if (addr < 16'h0100) read_expect(addr, expected_global(int'(addr[15:2])), OKAY);
           commit_holdoff = 1'b0;
         end
       join
       if (cycle - start < hold) fail($sformatf("held write 0x%04x finished early", addr));
-      if (addr < 16'h0080) read_expect(addr, expected_global(int'(addr[15:2])), OKAY);
+      if (addr < 16'h0100) read_expect(addr, expected_global(int'(addr[15:2])), OKAY);
       else if (addr >= 16'h4000 && cfg_last_wdata !== data)
         fail("held channel write lost its data");
     end
@@ -1112,7 +1729,7 @@ module eb_regs_tb;
     commit_holdoff = 1'b1;
     foreach (live_addresses[i]) begin
       start = cycle;
-      write_expect(live_addresses[i], (live_addresses[i] < 16'h0080) ? 32'h0 : $urandom, 4'hF,
+      write_expect(live_addresses[i], (live_addresses[i] < 16'h0100) ? 32'h0 : $urandom, 4'hF,
                    OKAY);
       if (cycle - start > 12) fail($sformatf("live write 0x%04x was held", live_addresses[i]));
     end
@@ -1468,8 +2085,11 @@ module eb_regs_tb;
     test_read_write();
     test_channel_order();
     $display("read-write and strobes done at cycle %0d", cycle);
+    test_learning_registers();
+    $display("learning registers done at cycle %0d", cycle);
     test_commands();
     test_sticky_and_counters();
+    test_discard_sticky();
     $display("commands, sticky and counters done at cycle %0d", cycle);
     test_holdoff();
     test_read_with_write();
@@ -1478,6 +2098,8 @@ module eb_regs_tb;
     $display("channel blocks done at cycle %0d", cycle);
     test_pattern();
     $display("bunch pattern done at cycle %0d", cycle);
+    test_table();
+    $display("bunch-position table done at cycle %0d", cycle);
     test_reset_in_transfer();
     $display("reset in transfer done at cycle %0d", cycle);
     test_rate_meters();
