@@ -32,6 +32,15 @@
 #define EB_RATE_CONFIG                      0x0060u
 #define EB_SPY_CONFIG                       0x0064u
 #define EB_PLAYBACK_CONFIG                  0x0068u
+#define EB_LEARN_CONFIG                     0x0070u
+#define EB_LEARN_STATUS                     0x0074u
+#define EB_INSTALL_COUNT                    0x0078u
+#define EB_DISCARD_COUNT                    0x007Cu
+#define EB_TABLE_ADDR                       0x0080u
+#define EB_TABLE_DATA                       0x0084u
+#define EB_LEARN_MASK_BASE                  0x00A0u
+#define EB_LEARN_MASK_WORDS                 8u
+#define EB_LEARN_MASK(word)                 (EB_LEARN_MASK_BASE + 4u * (unsigned)(word))
 
 /* ID (RO) */
 #define EB_ID_MINOR_SHIFT                   0
@@ -64,8 +73,8 @@
 #define EB_STATUS_LANES_LOCKED_SHIFT        2
 #define EB_STATUS_LANES_LOCKED_MASK         0x00000004u
 
-/* STICKY (RW1C for bits 0 to 4, bits 5 and 6 are read-only summaries) and
- * IRQ_ENABLE (RW, one enable per STICKY bit, default 0) */
+/* STICKY (RW1C for bits 0 to 4 and 7, bits 5 and 6 are read-only summaries)
+ * and IRQ_ENABLE (RW, one enable per STICKY bit, default 0) */
 #define EB_STICKY_PHASE_ERROR_SHIFT         0
 #define EB_STICKY_PHASE_ERROR_MASK          0x00000001u
 #define EB_STICKY_CROSSING_ERROR_SHIFT      1
@@ -80,8 +89,10 @@
 #define EB_STICKY_LANE_ERROR_MASK           0x00000020u
 #define EB_STICKY_CHANNEL_ERROR_SHIFT       6
 #define EB_STICKY_CHANNEL_ERROR_MASK        0x00000040u
-#define EB_STICKY_CLEARABLE_MASK            0x0000001Fu
-#define EB_IRQ_ENABLE_MASK                  0x0000007Fu
+#define EB_STICKY_LEARN_DISCARD_SHIFT       7
+#define EB_STICKY_LEARN_DISCARD_MASK        0x00000080u
+#define EB_STICKY_CLEARABLE_MASK            0x0000009Fu
+#define EB_IRQ_ENABLE_MASK                  0x000000FFu
 #define EB_IRQ_ENABLE_DEFAULT               0x00u
 
 /* COMMAND (WO), every bit acts once when written as 1 */
@@ -193,6 +204,57 @@
 #define EB_PLAYBACK_CONFIG_LENGTH_MASK      0x00001F00u
 #define EB_PLAYBACK_CONFIG_LENGTH_DEFAULT   0u
 
+/* LEARN_CONFIG (RW live); k values above 12 act as 12 */
+#define EB_LEARN_CONFIG_ENABLE_SHIFT        0
+#define EB_LEARN_CONFIG_ENABLE_MASK         0x00000001u
+#define EB_LEARN_CONFIG_ENABLE_DEFAULT      0u
+#define EB_LEARN_CONFIG_K_SHIFT             8
+#define EB_LEARN_CONFIG_K_MASK              0x00000F00u
+#define EB_LEARN_CONFIG_K_DEFAULT           0u
+#define EB_LEARN_CONFIG_K_MAX               12u
+
+/* LEARN_STATUS (RO); the orbit counts from 0 within the collecting gate */
+#define EB_LEARN_STATUS_COLLECTING_SHIFT    0
+#define EB_LEARN_STATUS_COLLECTING_MASK     0x00000001u
+#define EB_LEARN_STATUS_INSTALLING_SHIFT    1
+#define EB_LEARN_STATUS_INSTALLING_MASK     0x00000002u
+#define EB_LEARN_STATUS_CHANNEL_SHIFT       8
+#define EB_LEARN_STATUS_CHANNEL_MASK        0x0000FF00u
+#define EB_LEARN_STATUS_ORBIT_SHIFT         16
+#define EB_LEARN_STATUS_ORBIT_MASK          0x0FFF0000u
+
+/* INSTALL_COUNT and DISCARD_COUNT (RO), wrap at 2^32, cleared by
+ * EB_COMMAND_CLEAR_COUNTERS */
+#define EB_INSTALL_COUNT_VALUE_SHIFT        0
+#define EB_INSTALL_COUNT_VALUE_MASK         0xFFFFFFFFu
+#define EB_DISCARD_COUNT_VALUE_SHIFT        0
+#define EB_DISCARD_COUNT_VALUE_MASK         0xFFFFFFFFu
+
+/* TABLE_ADDR (RW live) selects entry (g, x) of the correction table. With
+ * increment set, every TABLE_DATA access steps x, wrapping from 4095 to 0. */
+#define EB_TABLE_ADDR_CROSSING_SHIFT        0
+#define EB_TABLE_ADDR_CROSSING_MASK         0x00000FFFu
+#define EB_TABLE_ADDR_CROSSING_DEFAULT      0u
+#define EB_TABLE_ADDR_CHANNEL_SHIFT         16
+#define EB_TABLE_ADDR_CHANNEL_MASK          0x00FF0000u
+#define EB_TABLE_ADDR_CHANNEL_DEFAULT       0u
+#define EB_TABLE_ADDR_INCREMENT_SHIFT       31
+#define EB_TABLE_ADDR_INCREMENT_MASK        0x80000000u
+#define EB_TABLE_ADDR_INCREMENT_DEFAULT     0u
+
+/* TABLE_DATA (RW), a signed 13-bit correction, read sign-extended to 32 bits.
+ * Byte strobe 0 writes bits 7:0 and strobe 1 bits 12:8. An access to a
+ * channel the build does not have answers SLVERR. */
+#define EB_TABLE_DATA_VALUE_SHIFT           0
+#define EB_TABLE_DATA_VALUE_MASK            0x00001FFFu
+#define EB_TABLE_DATA_VALUE_MIN             (-4096)
+#define EB_TABLE_DATA_VALUE_MAX             4095
+
+/* LEARN_MASK (RW live): bit b of word w selects channel 32w + b for learning.
+ * Bits of channels the build does not have read 0. */
+#define EB_LEARN_MASK_WORD(channel)         ((unsigned)(channel) / 32u)
+#define EB_LEARN_MASK_BIT(channel)          (1u << ((unsigned)(channel) % 32u))
+
 /* Bunch pattern (RW shadow): bit b of word w marks crossing 32w + b empty */
 #define EB_BUNCH_PATTERN_BASE               0x1000u
 #define EB_BUNCH_PATTERN_WORDS              128u
@@ -232,6 +294,7 @@
 #define EB_CH_CAL                           0x2Cu
 #define EB_CH_NOISE_CUT                     0x30u
 #define EB_CH_ZS_THR                        0x34u
+#define EB_CH_BUNCH                         0x38u
 #define EB_CH_STATUS                        0x3Cu
 
 /* ALIGN (RW shadow) */
@@ -313,6 +376,17 @@
 #define EB_CH_ZS_THR_VALUE_SHIFT            0
 #define EB_CH_ZS_THR_VALUE_MASK             0x00003FFFu
 #define EB_CH_ZS_THR_VALUE_DEFAULT          0u
+
+/* BUNCH (RW shadow): apply the correction; write 1 to install to arm setting
+ * the installed bit at the next commit (reads 1 while armed); installed is RO */
+#define EB_CH_BUNCH_APPLY_SHIFT             0
+#define EB_CH_BUNCH_APPLY_MASK              0x00000001u
+#define EB_CH_BUNCH_APPLY_DEFAULT           0u
+#define EB_CH_BUNCH_INSTALL_SHIFT           1
+#define EB_CH_BUNCH_INSTALL_MASK            0x00000002u
+#define EB_CH_BUNCH_INSTALL_DEFAULT         0u
+#define EB_CH_BUNCH_INSTALLED_SHIFT         8
+#define EB_CH_BUNCH_INSTALLED_MASK          0x00000100u
 
 /* CH_STATUS (live): sticky error is RW1C, software mask active is RO */
 #define EB_CH_STATUS_ERROR_SHIFT            0
