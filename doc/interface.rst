@@ -1435,6 +1435,10 @@ Meeting requests
      - the new length applies from the commit orbit on
    * - Counter clear in the cycle of an increment
      - the counter reads 0 afterwards
+   * - AXI4-Lite read while a ``TABLE_DATA`` write waits for its answer
+     - read address taken after that write is answered
+   * - ``TABLE_DATA`` write while a ``TABLE_DATA`` read waits for its answer
+     - write handshake completed after that read is answered
    * - Install write and software write of one table entry in one crossing
      - install first, the software value lands last
    * - Writes to different channels of one table word
