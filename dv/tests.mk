@@ -25,15 +25,21 @@ $(call unit_test, crc16_step, eb_crc16_step_tb, dv/unit/crc/eb_crc16_step_tb.f, 
 
 FIR_STIMULUS := dv/tests/cases/fir_lfilter_stimulus.txt
 FIR_EXPECTED := $(BUILD)/vectors/fir_lfilter_expected.txt
+FIR_CORR_STIMULUS := dv/tests/cases/fir_corr_stimulus.txt
+FIR_CORR_EXPECTED := $(BUILD)/vectors/fir_corr_expected.txt
 
 $(FIR_EXPECTED): dv/scripts/fir_vectors.py $(FIR_STIMULUS) FORCE
 	@mkdir -p $(@D)
 	@$(PYTHON) dv/scripts/fir_vectors.py $(FIR_STIMULUS) $@
 
+$(FIR_CORR_EXPECTED): dv/scripts/fir_vectors.py $(FIR_CORR_STIMULUS) FORCE
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/scripts/fir_vectors.py $(FIR_CORR_STIMULUS) $@
+
 # slice units
 $(call unit_test, ped, eb_ped_tb, +incdir+rtl dv/unit/ped/eb_ped_tb.f)
 $(call unit_test, satdecide, eb_satdecide_tb, dv/unit/satdecide/eb_satdecide_tb.f)
-$(call unit_test, fir, eb_fir_tb, +incdir+rtl dv/unit/fir/eb_fir_tb.f, +fir_stimulus=$(FIR_STIMULUS) +fir_expected=$(FIR_EXPECTED), $(FIR_EXPECTED))
+$(call unit_test, fir, eb_fir_tb, +incdir+rtl dv/unit/fir/eb_fir_tb.f, +fir_stimulus=$(FIR_STIMULUS) +fir_expected=$(FIR_EXPECTED) +fir_corr_stimulus=$(FIR_CORR_STIMULUS) +fir_corr_expected=$(FIR_CORR_EXPECTED), $(FIR_EXPECTED) $(FIR_CORR_EXPECTED))
 $(call unit_test, regs, eb_regs_tb, +incdir+rtl dv/unit/regs/eb_regs_tb.f)
 $(call unit_test, timing, eb_timing_tb, +incdir+rtl dv/unit/timing/eb_timing_tb.f)
 $(call unit_test, align, eb_align_tb, +incdir+rtl dv/unit/align/eb_align_tb.f)

@@ -1,8 +1,9 @@
 // Five-tap filter for the 15 channels of one slice, y[n] centred on crossing
-// n. When d[n+2] of channel c arrives we read the channel's last four samples
-// and masks, shift the new sample in, and run the five taps through a
-// two-stage multiply, an adder tree, the drop shift and the clip. y[n] and
-// m5[n] leave six cycles after d[n+2] arrives.
+// n. When d[n+2] of channel c arrives we read the channel's last four samples,
+// masks and taints, shift the new sample in, and run the five taps through a
+// two-stage multiply, an adder tree, the drop shift and the clip. The
+// bunch-position correction joins the adder tree as corr * 2^drop, so y[n] is
+// clip(s[n] - corr), and the uncorrected s[n] leaves beside it for learning.
 `include "eb_defs.vh"
 
 module eb_fir #(
@@ -10,12 +11,14 @@ module eb_fir #(
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
-    // only the phase, commit and valid fields of the tag are used
+    // only the phase, commit, test-pulse and valid fields of the tag are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     `EB_TAG_W-1:0] tag_24,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [       `EB_D_W-1:0] ped_d,
     input  wire                      ped_mask,
+    input  wire                      ped_played,
+    input  wire [    `EB_CORR_W-1:0] corr,
     input  wire                      cfg_write,
     input  wire                      cfg_read,
     input  wire [`EB_CFG_ADDR_W-1:0] cfg_addr,
@@ -26,7 +29,11 @@ module eb_fir #(
     input  wire [               3:0] cfg_wstrb,
     output wire [              31:0] cfg_rdata,
     output wire [       `EB_Y_W-1:0] fir_y,
-    output wire                      fir_m5
+    output wire                      fir_m5,
+    output wire [    `EB_CORR_W-1:0] fir_s,
+    output wire                      fir_t5,
+    output wire                      setup_changed,
+    output wire [   `EB_PHASE_W-1:0] setup_channel
 );
 
   localparam CHANNELS = `EB_CHANNELS_PER_SLICE;
@@ -37,6 +44,9 @@ module eb_fir #(
   localparam DROP_W = `EB_DROP_W;
   localparam SUM_W = `EB_FIR_SUM_W;
   localparam Y_W = `EB_Y_W;
+  localparam CORR_W = `EB_CORR_W;
+  localparam CSUM_W = `EB_CSUM_W;
+  localparam CORR_SHIFT_W = CORR_W + (1 << DROP_W) - 1;
   localparam PRODUCT_W = D_W + COEF_W;
   localparam PAIR_W = PRODUCT_W + 1;
   localparam TRIPLE_W = PRODUCT_W + 2;
@@ -51,6 +61,9 @@ module eb_fir #(
 
   // cycles from the tap products to the output register
   localparam SIDE_DELAY = 5;
+
+  // drop of a y in the cycle its correction arrives
+  localparam CORR_DROP_STAGE = 1;
 
   integer i;
 
@@ -78,12 +91,16 @@ module eb_fir #(
   // per-channel history, newest sample in the low bits
   reg [HISTORY_W-1:0] history_d_reg[0:CHANNELS-1];
   reg [HISTORY-1:0] history_mask_reg[0:CHANNELS-1];
+  reg [HISTORY-1:0] history_taint_reg[0:CHANNELS-1];
 
   // channel of the incoming sample
   wire [3:0] channel = tag_24[`EB_TAG_PHASE];
   wire channel_valid = tag_24[`EB_TAG_VALID] && (channel < CHANNELS);
   wire [3:0] index = channel_valid ? channel : 4'd0;
   wire commit = channel_valid && tag_24[`EB_TAG_COMMIT];
+
+  // learning must not see masked, test-pulse or played-back samples
+  wire taint = ped_mask || tag_24[`EB_TAG_TEST_PULSE] || ped_played;
 
   // shadow writes and commit
   always @(posedge clk) begin
@@ -142,16 +159,19 @@ module eb_fir #(
   // history shift, only for tags made after reset
   wire [HISTORY_W-1:0] history_d_now = history_d_reg[index];
   wire [  HISTORY-1:0] history_mask_now = history_mask_reg[index];
+  wire [  HISTORY-1:0] history_taint_now = history_taint_reg[index];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < CHANNELS; i = i + 1) begin
         history_d_reg[i]    <= {HISTORY_W{1'b0}};
         history_mask_reg[i] <= {HISTORY{1'b0}};
+        history_taint_reg[i] <= {HISTORY{1'b0}};
       end
     end else if (channel_valid) begin
-      history_d_reg[index]    <= {history_d_now[HISTORY_W-D_W-1:0], ped_d};
-      history_mask_reg[index] <= {history_mask_now[HISTORY-2:0], ped_mask};
+      history_d_reg[index]     <= {history_d_now[HISTORY_W-D_W-1:0], ped_d};
+      history_mask_reg[index]  <= {history_mask_now[HISTORY-2:0], ped_mask};
+      history_taint_reg[index] <= {history_taint_now[HISTORY-2:0], taint};
     end
   end
 
@@ -160,6 +180,7 @@ module eb_fir #(
   reg [COEF_W-1:0] tap_coef_reg[0:TAPS-1];
   reg [DROP_W-1:0] drop_pipe_reg[0:SIDE_DELAY-1];
   reg m5_pipe_reg[0:SIDE_DELAY-1];
+  reg t5_pipe_reg[0:SIDE_DELAY-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -169,6 +190,7 @@ module eb_fir #(
       end
       drop_pipe_reg[0] <= {DROP_W{1'b0}};
       m5_pipe_reg[0]   <= 1'b0;
+      t5_pipe_reg[0]   <= 1'b0;
     end else begin
       tap_d_reg[0] <= ped_d;
       for (i = 1; i < TAPS; i = i + 1) tap_d_reg[i] <= history_d_now[(i-1)*D_W+:D_W];
@@ -180,23 +202,50 @@ module eb_fir #(
       tap_coef_reg[4]  <= commit ? shadow_a4_reg[index] : active_a4_reg[index];
       drop_pipe_reg[0] <= commit ? shadow_drop_reg[index] : active_drop_reg[index];
       m5_pipe_reg[0]   <= ped_mask || (|history_mask_now);
+      t5_pipe_reg[0]   <= taint || (|history_taint_now);
     end
   end
 
-  // drop and mask follow the products
+  // drop, mask and taint follow the products
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 1; i < SIDE_DELAY; i = i + 1) begin
         drop_pipe_reg[i] <= {DROP_W{1'b0}};
         m5_pipe_reg[i]   <= 1'b0;
+        t5_pipe_reg[i]   <= 1'b0;
       end
     end else begin
       for (i = 1; i < SIDE_DELAY; i = i + 1) begin
         drop_pipe_reg[i] <= drop_pipe_reg[i-1];
         m5_pipe_reg[i]   <= m5_pipe_reg[i-1];
+        t5_pipe_reg[i]   <= t5_pipe_reg[i-1];
       end
     end
   end
+
+  // setup change report, the cycle after the commit
+  reg setup_changed_reg;
+  reg [`EB_PHASE_W-1:0] setup_channel_reg;
+
+  wire setup_differs = (shadow_a0_reg[index] != active_a0_reg[index]) ||
+      (shadow_a1_reg[index] != active_a1_reg[index]) ||
+      (shadow_a2_reg[index] != active_a2_reg[index]) ||
+      (shadow_a3_reg[index] != active_a3_reg[index]) ||
+      (shadow_a4_reg[index] != active_a4_reg[index]) ||
+      (shadow_drop_reg[index] != active_drop_reg[index]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      setup_changed_reg <= 1'b0;
+      setup_channel_reg <= {`EB_PHASE_W{1'b0}};
+    end else begin
+      setup_changed_reg <= commit && setup_differs;
+      setup_channel_reg <= (commit && setup_differs) ? index : {`EB_PHASE_W{1'b0}};
+    end
+  end
+
+  assign setup_changed = setup_changed_reg;
+  assign setup_channel = setup_channel_reg;
 
   // stages 2 and 3: tap products
   wire [PRODUCT_W-1:0] product[0:TAPS-1];
@@ -214,15 +263,36 @@ module eb_fir #(
     end
   endgenerate
 
-  // stage 4: a pair sum and a sum of three
+  // correction scaled by the drop of its y, beside the second multiply stage
+  reg signed  [CORR_SHIFT_W-1:0] corr_shift_reg;
+
+  wire signed [CORR_SHIFT_W-1:0] corr_wide = {{(CORR_SHIFT_W - CORR_W) {corr[CORR_W-1]}}, corr};
+
+  always @(posedge clk) begin
+    if (!rst_n) corr_shift_reg <= {CORR_SHIFT_W{1'b0}};
+    else corr_shift_reg <= corr_wide <<< drop_pipe_reg[CORR_DROP_STAGE];
+  end
+
+  // stage 4: pair sums with and without the correction, and a sum of three
+  // The corrected pair is a three-input add like sum234, so it is kept at
+  // the width the corrected total needs and no wider.
   reg signed [  PAIR_W-1:0] sum01_reg;
+  reg signed [  CSUM_W-1:0] corrected01_reg;
   reg signed [TRIPLE_W-1:0] sum234_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sum01_reg  <= {PAIR_W{1'b0}};
-      sum234_reg <= {TRIPLE_W{1'b0}};
+      sum01_reg       <= {PAIR_W{1'b0}};
+      corrected01_reg <= {CSUM_W{1'b0}};
+      sum234_reg      <= {TRIPLE_W{1'b0}};
     end else begin
+      corrected01_reg <= $signed(
+          {{(CSUM_W - PRODUCT_W) {product[0][PRODUCT_W-1]}}, product[0]}
+      ) + $signed(
+          {{(CSUM_W - PRODUCT_W) {product[1][PRODUCT_W-1]}}, product[1]}
+      ) - $signed(
+          {{(CSUM_W - CORR_SHIFT_W) {corr_shift_reg[CORR_SHIFT_W-1]}}, corr_shift_reg}
+      );
       sum01_reg <= $signed(
           {product[0][PRODUCT_W-1], product[0]}
       ) + $signed(
@@ -238,41 +308,69 @@ module eb_fir #(
     end
   end
 
-  // stage 5: total of two
+  // stage 5: totals of two, corrected and uncorrected
   // The fifth product joins in stage 4, where the sums are narrower, so that
   // the total is a plain two-input add. Three inputs here missed the clock.
   reg signed [SUM_W-1:0] total_reg;
+  reg signed [CSUM_W-1:0] corrected_total_reg;
 
   wire signed [SUM_W-1:0] sum01_wide = {{(SUM_W - PAIR_W) {sum01_reg[PAIR_W-1]}}, sum01_reg};
   wire signed [SUM_W-1:0] sum234_wide = {{(SUM_W - TRIPLE_W) {sum234_reg[TRIPLE_W-1]}}, sum234_reg};
+  wire signed [CSUM_W-1:0] sum234_corrected_wide = {
+    {(CSUM_W - TRIPLE_W) {sum234_reg[TRIPLE_W-1]}}, sum234_reg
+  };
 
   always @(posedge clk) begin
-    if (!rst_n) total_reg <= {SUM_W{1'b0}};
-    else total_reg <= sum01_wide + sum234_wide;
+    if (!rst_n) begin
+      total_reg           <= {SUM_W{1'b0}};
+      corrected_total_reg <= {CSUM_W{1'b0}};
+    end else begin
+      total_reg           <= sum01_wide + sum234_wide;
+      corrected_total_reg <= corrected01_reg + sum234_corrected_wide;
+    end
   end
 
-  // stage 6: drop and clip
+  // stage 6: drop, clip of y and clamp of s
   reg [Y_W-1:0] fir_y_reg;
   reg fir_m5_reg;
+  reg [CORR_W-1:0] fir_s_reg;
+  reg fir_t5_reg;
 
-  wire signed [SUM_W-1:0] total_shifted = total_reg >>> drop_pipe_reg[SIDE_DELAY-1];
-  wire negative = total_reg[SUM_W-1];
-  wire overflow = |total_shifted[SUM_W-1:Y_W];
+  wire [DROP_W-1:0] output_drop = drop_pipe_reg[SIDE_DELAY-1];
+  wire signed [CSUM_W-1:0] corrected_shifted = corrected_total_reg >>> output_drop;
+  wire negative = corrected_total_reg[CSUM_W-1];
+  wire overflow = |corrected_shifted[CSUM_W-1:Y_W];
+
+  wire signed [SUM_W-1:0] total_shifted = total_reg >>> output_drop;
+  wire s_negative = total_reg[SUM_W-1];
+  wire [SUM_W-CORR_W:0] s_high = total_shifted[SUM_W-1:CORR_W-1];
+  wire s_above = !s_negative && (|s_high);
+  wire s_below = s_negative && !(&s_high);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fir_y_reg  <= {Y_W{1'b0}};
       fir_m5_reg <= 1'b0;
+      fir_s_reg  <= {CORR_W{1'b0}};
+      fir_t5_reg <= 1'b0;
     end else begin
       if (negative) fir_y_reg <= {Y_W{1'b0}};
       else if (overflow) fir_y_reg <= {Y_W{1'b1}};
-      else fir_y_reg <= total_shifted[Y_W-1:0];
+      else fir_y_reg <= corrected_shifted[Y_W-1:0];
+
+      if (s_above) fir_s_reg <= `EB_CORR_MAX;
+      else if (s_below) fir_s_reg <= `EB_CORR_MIN;
+      else fir_s_reg <= total_shifted[CORR_W-1:0];
+
       fir_m5_reg <= m5_pipe_reg[SIDE_DELAY-1];
+      fir_t5_reg <= t5_pipe_reg[SIDE_DELAY-1];
     end
   end
 
   assign fir_y  = fir_y_reg;
   assign fir_m5 = fir_m5_reg;
+  assign fir_s  = fir_s_reg;
+  assign fir_t5 = fir_t5_reg;
 
   // configuration read, shadow values
   reg [31:0] cfg_rdata_reg;

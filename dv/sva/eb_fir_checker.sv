@@ -7,17 +7,21 @@
 `endif
 
 module eb_fir_checker (
-    input logic                 clk,
-    input logic                 unit_rst_n,
-    input logic                 ports_open,
-    // the checker looks at the phase and valid fields only
+    input logic                   clk,
+    input logic                   unit_rst_n,
+    input logic                   ports_open,
+    // the checker looks at the phase, commit and valid fields only
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [`EB_TAG_W-1:0] tag_24,
+    input logic [  `EB_TAG_W-1:0] tag_24,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                 cfg_read,
-    input logic [         31:0] cfg_rdata,
-    input logic [  `EB_Y_W-1:0] fir_y,
-    input logic                 fir_m5
+    input logic                   cfg_read,
+    input logic [           31:0] cfg_rdata,
+    input logic [    `EB_Y_W-1:0] fir_y,
+    input logic                   fir_m5,
+    input logic [ `EB_CORR_W-1:0] fir_s,
+    input logic                   fir_t5,
+    input logic                   setup_changed,
+    input logic [`EB_PHASE_W-1:0] setup_channel
 );
 
   // Checks start once the reset has reached the unit. In the chip the ports
@@ -66,18 +70,33 @@ module eb_fir_checker (
   else $error("eb_fir: read data %08h without a read", cfg_rdata);
 
   a_outputs_known :
-  assert property (@(posedge clk) !$isunknown({fir_y, fir_m5, cfg_rdata}))
+  assert property (@(posedge clk) !$isunknown(
+      {fir_y, fir_m5, fir_s, fir_t5, setup_changed, setup_channel, cfg_rdata}
+  ))
   else $error("eb_fir: unknown output");
+
+  // a setup report follows a commit tag of its own channel by one cycle
+  a_setup_after_commit :
+  assert property (@(posedge clk) setup_changed |-> ($past(
+      tag_24[`EB_TAG_VALID] && tag_24[`EB_TAG_COMMIT]
+  ) && setup_channel == $past(
+      tag_24[`EB_TAG_PHASE]
+  )))
+  else $error("eb_fir: setup report of channel %0d without its commit", setup_channel);
 
 endmodule
 
 bind eb_fir eb_fir_checker u_fir_checker (
-    .clk       (clk),
-    .unit_rst_n(rst_n),
-    .ports_open(`EB_SVA_PORTS_OPEN),
-    .tag_24    (tag_24),
-    .cfg_read  (cfg_read),
-    .cfg_rdata (cfg_rdata),
-    .fir_y     (fir_y),
-    .fir_m5    (fir_m5)
+    .clk          (clk),
+    .unit_rst_n   (rst_n),
+    .ports_open   (`EB_SVA_PORTS_OPEN),
+    .tag_24       (tag_24),
+    .cfg_read     (cfg_read),
+    .cfg_rdata    (cfg_rdata),
+    .fir_y        (fir_y),
+    .fir_m5       (fir_m5),
+    .fir_s        (fir_s),
+    .fir_t5       (fir_t5),
+    .setup_changed(setup_changed),
+    .setup_channel(setup_channel)
 );

@@ -11,6 +11,8 @@ module eb_fir_tb;
   localparam int TAPS = 5;
   localparam int LATENCY = 6;
   localparam int Y_MAX = 65535;
+  localparam int S_MIN = -4096;
+  localparam int S_MAX = 4095;
   localparam int RANDOM_CROSSINGS = 3000;
   localparam int RESETS = 3;
 
@@ -27,6 +29,8 @@ module eb_fir_tb;
   logic [     `EB_TAG_W-1:0] tag_24;
   logic [       `EB_D_W-1:0] ped_d;
   logic                      ped_mask;
+  logic                      ped_played;
+  logic [    `EB_CORR_W-1:0] corr;
   logic                      cfg_write;
   logic                      cfg_read;
   logic [`EB_CFG_ADDR_W-1:0] cfg_addr;
@@ -35,23 +39,33 @@ module eb_fir_tb;
   logic [              31:0] cfg_rdata;
   logic [       `EB_Y_W-1:0] fir_y;
   logic                      fir_m5;
+  logic [    `EB_CORR_W-1:0] fir_s;
+  logic                      fir_t5;
+  logic                      setup_changed;
+  logic [   `EB_PHASE_W-1:0] setup_channel;
 
   eb_fir #(
       .SLICE(SLICE)
   ) u_fir (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .tag_24   (tag_24),
-      .ped_d    (ped_d),
-      .ped_mask (ped_mask),
-      .cfg_write(cfg_write),
-      .cfg_read (cfg_read),
-      .cfg_addr (cfg_addr),
-      .cfg_wdata(cfg_wdata),
-      .cfg_wstrb(cfg_wstrb),
-      .cfg_rdata(cfg_rdata),
-      .fir_y    (fir_y),
-      .fir_m5   (fir_m5)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tag_24       (tag_24),
+      .ped_d        (ped_d),
+      .ped_mask     (ped_mask),
+      .ped_played   (ped_played),
+      .corr         (corr),
+      .cfg_write    (cfg_write),
+      .cfg_read     (cfg_read),
+      .cfg_addr     (cfg_addr),
+      .cfg_wdata    (cfg_wdata),
+      .cfg_wstrb    (cfg_wstrb),
+      .cfg_rdata    (cfg_rdata),
+      .fir_y        (fir_y),
+      .fir_m5       (fir_m5),
+      .fir_s        (fir_s),
+      .fir_t5       (fir_t5),
+      .setup_changed(setup_changed),
+      .setup_channel(setup_channel)
   );
 
   initial begin
@@ -64,12 +78,20 @@ module eb_fir_tb;
   logic [31:0] active_image[CHANNELS][3];
   int d_store[CHANNELS][$];
   bit mask_store[CHANNELS][$];
+  bit taint_store[CHANNELS][$];
+  bit mask_source_store[CHANNELS][$];
+  bit pulse_source_store[CHANNELS][$];
+  bit played_source_store[CHANNELS][$];
 
   // expectations by cycle
   int cycle;
   int expect_y[int];
   bit expect_m5[int];
+  int expect_s[int];
+  bit expect_t5[int];
   string expect_what[int];
+  int corr_at[int];
+  int setup_at[int];
   bit read_pending;
   logic [31:0] read_expect;
   int errors;
@@ -86,6 +108,20 @@ module eb_fir_tb;
   int partial_writes;
   int reads_checked;
   int vector_checked;
+  int corr_vector_checked;
+
+  // coverage of the correction, taints and setup reports
+  int corr_large_drop15;
+  int corr_clip_high;
+  int corr_clip_low;
+  int s_clamp_high;
+  int s_clamp_low;
+  int taint_from_mask;
+  int taint_from_pulse;
+  int taint_from_played;
+  int commits_changed;
+  int commits_unchanged;
+  int setup_pulses_checked;
 
   // pulse generator state per channel
   int pulse_left[CHANNELS];
@@ -108,11 +144,19 @@ module eb_fir_tb;
       active_image[c] = shadow_image[c];
       d_store[c].delete();
       mask_store[c].delete();
+      taint_store[c].delete();
+      mask_source_store[c].delete();
+      pulse_source_store[c].delete();
+      played_source_store[c].delete();
       pulse_left[c] = 0;
     end
     expect_y.delete();
     expect_m5.delete();
+    expect_s.delete();
+    expect_t5.delete();
     expect_what.delete();
+    corr_at.delete();
+    setup_at.delete();
     read_pending = 1'b0;
   endfunction
 
@@ -128,13 +172,23 @@ module eb_fir_tb;
     return int'(active_image[c][2][19:16]);
   endfunction
 
-  // y[x-2] from d[x-4..x] with the coefficients in force for crossing x
-  function automatic void model_output(int c, int x, output int y, output bit m5);
+  // y[x-2] from d[x-4..x] with the coefficients in force for crossing x:
+  // y = clip(s - corr), s the sum after the drop shift, fir_s = s clamped
+  function automatic void model_output(int c, int x, int correction, output int y, output bit m5,
+                                       output int s_out, output bit t5);
     longint sum;
     longint shifted;
+    longint corrected;
     int drop;
+    bit from_mask;
+    bit from_pulse;
+    bit from_played;
     sum = 0;
-    m5  = 1'b0;
+    m5 = 1'b0;
+    t5 = 1'b0;
+    from_mask = 1'b0;
+    from_pulse = 1'b0;
+    from_played = 1'b0;
     for (int tap = 0; tap < TAPS; tap++) begin
       int source;
       int a;
@@ -143,23 +197,41 @@ module eb_fir_tb;
       a = coefficient(c, tap);
       sum += longint'(a) * longint'(d_store[c][source]);
       m5 |= mask_store[c][source];
+      t5 |= taint_store[c][source];
+      from_mask |= mask_source_store[c][source];
+      from_pulse |= pulse_source_store[c][source];
+      from_played |= played_source_store[c][source];
       if (d_store[c][source] != 0 && a == -512) min_coef_used++;
       if (d_store[c][source] != 0 && a == 511) max_coef_used++;
     end
     drop = active_drop(c);
     shifted = sum >>> drop;
-    if (shifted < 0) begin
+    corrected = shifted - longint'(correction);
+    if (corrected < 0) begin
       y = 0;
       if (sum < 0) clipped_negative++;
-    end else if (shifted > longint'(Y_MAX)) begin
+      if (shifted >= 0) corr_clip_low++;
+    end else if (corrected > longint'(Y_MAX)) begin
       y = Y_MAX;
       saturated++;
+      if (shifted <= longint'(Y_MAX)) corr_clip_high++;
     end else begin
-      y = int'(shifted);
+      y = int'(corrected);
       if (shifted > 0 && sum != shifted) drop_seen[drop]++;
       if (shifted > 0 && drop == 0) drop_seen[0]++;
     end
+    if (shifted > longint'(S_MAX)) begin
+      s_out = S_MAX;
+      s_clamp_high++;
+    end else if (shifted < longint'(S_MIN)) begin
+      s_out = S_MIN;
+      s_clamp_low++;
+    end else s_out = int'(shifted);
+    if (drop == 15 && (correction >= 2048 || correction <= -2048) && sum != 0) corr_large_drop15++;
     if (m5) masked_outputs++;
+    if (t5 && from_mask && !from_pulse && !from_played) taint_from_mask++;
+    if (t5 && !from_mask && from_pulse && !from_played) taint_from_pulse++;
+    if (t5 && !from_mask && !from_pulse && from_played) taint_from_played++;
   endfunction
 
   function automatic logic [`EB_TAG_W-1:0] make_tag(int phase, int crossing, bit commit);
@@ -171,7 +243,7 @@ module eb_fir_tb;
     tag[`EB_TAG_EMPTY] = 1'($urandom_range(0, 1));
     tag[`EB_TAG_ORBIT_START] = (crossing % 64) == 0;
     tag[`EB_TAG_COMMIT] = commit;
-    tag[`EB_TAG_TEST_PULSE] = 1'($urandom_range(0, 1));
+    tag[`EB_TAG_TEST_PULSE] = ($urandom_range(0, 49) == 0);
     tag[`EB_TAG_SYNC] = 1'b1;
     tag[`EB_TAG_VALID] = 1'b1;
     return tag;
@@ -203,6 +275,19 @@ module eb_fir_tb;
     d = mask && ($urandom_range(0, 3) != 0) ? 0 : value;
   endfunction
 
+  // corrections: mostly zero or small, often at the ends of the range
+  function automatic int random_correction();
+    case ($urandom_range(
+        0, 9
+    ))
+      0, 1, 2: return 0;
+      3: return S_MIN;
+      4: return S_MAX;
+      5, 6: return $urandom_range(0, 200) - 100;
+      default: return $urandom_range(0, 8191) - 4096;
+    endcase
+  endfunction
+
   function automatic int random_coefficient();
     case ($urandom_range(
         0, 9
@@ -222,23 +307,61 @@ module eb_fir_tb;
     cycle++;
     if (expect_y.exists(cycle)) begin
       checked++;
-      if (fir_y !== expect_y[cycle][15:0] || fir_m5 !== expect_m5[cycle]) begin
+      if (fir_y !== expect_y[cycle][15:0] || fir_m5 !== expect_m5[cycle] || $signed(
+              fir_s
+          ) !== 13'(expect_s[cycle]) || fir_t5 !== expect_t5[cycle]) begin
         errors++;
         if (errors <= 20)
           $display(
-              "ERROR cycle %0d %s: y %0d m5 %0b, expected y %0d m5 %0b",
+              "ERROR cycle %0d %s: y %0d m5 %0b s %0d t5 %0b, expected y %0d m5 %0b s %0d t5 %0b",
               cycle,
               expect_what[cycle],
               fir_y,
               fir_m5,
+              $signed(
+                  fir_s
+              ),
+              fir_t5,
               expect_y[cycle],
-              expect_m5[cycle]
+              expect_m5[cycle],
+              expect_s[cycle],
+              expect_t5[cycle]
           );
       end
       expect_y.delete(cycle);
       expect_m5.delete(cycle);
+      expect_s.delete(cycle);
+      expect_t5.delete(cycle);
       expect_what.delete(cycle);
     end
+    if (setup_at.exists(cycle)) begin
+      setup_pulses_checked++;
+      if (setup_changed !== 1'b1 || setup_channel !== 4'(setup_at[cycle])) begin
+        errors++;
+        if (errors <= 20)
+          $display(
+              "ERROR cycle %0d: setup_changed %0b channel %0d, expected a report of channel %0d",
+              cycle,
+              setup_changed,
+              setup_channel,
+              setup_at[cycle]
+          );
+      end
+      setup_at.delete(cycle);
+    end else if (setup_changed !== 1'b0) begin
+      errors++;
+      if (errors <= 20)
+        $display(
+            "ERROR cycle %0d: setup_changed for channel %0d without a changing commit",
+            cycle,
+            setup_channel
+        );
+    end
+    // a correction arrives two cycles after its newest sample, junk otherwise
+    if (corr_at.exists(cycle)) begin
+      corr = 13'(corr_at[cycle]);
+      corr_at.delete(cycle);
+    end else corr = 13'($urandom());
     if (read_pending) begin
       reads_checked++;
       if (cfg_rdata !== read_expect) begin
@@ -314,9 +437,13 @@ module eb_fir_tb;
   endtask
 
   // drive sample (c, x) in the current cycle and record its output
-  task automatic drive_sample(int c, int x, int d, bit mask, bit commit);
+  task automatic drive_sample(int c, int x, int d, bit mask, bit commit, int correction = 0,
+                              bit played = 1'b0);
     int y;
     bit m5;
+    int s_out;
+    bit t5;
+    bit test_pulse;
     if (commit) begin
       bit changed;
       bit busy;
@@ -326,15 +453,28 @@ module eb_fir_tb;
       for (int back = 1; back < TAPS; back++)
       if (x - back >= 0 && d_store[c][x-back] != 0) busy = 1'b1;
       if (changed && busy) mid_pulse_commits++;
+      if (changed) begin
+        commits_changed++;
+        setup_at[cycle+1] = c;
+      end else commits_unchanged++;
     end
+    tag_24 = make_tag(c, x, commit);
+    test_pulse = tag_24[`EB_TAG_TEST_PULSE];
     d_store[c].push_back(d);
     mask_store[c].push_back(mask);
-    tag_24   = make_tag(c, x, commit);
-    ped_d    = 15'(d);
+    taint_store[c].push_back(mask || test_pulse || played);
+    mask_source_store[c].push_back(mask);
+    pulse_source_store[c].push_back(test_pulse);
+    played_source_store[c].push_back(played);
+    ped_d = 15'(d);
     ped_mask = mask;
-    model_output(c, x, y, m5);
+    ped_played = played;
+    corr_at[cycle+2] = correction;
+    model_output(c, x, correction, y, m5, s_out, t5);
     expect_y[cycle+LATENCY] = y;
     expect_m5[cycle+LATENCY] = m5;
+    expect_s[cycle+LATENCY] = s_out;
+    expect_t5[cycle+LATENCY] = t5;
     expect_what[cycle+LATENCY] = $sformatf("channel %0d y[%0d]", c, x - 2);
   endtask
 
@@ -342,9 +482,10 @@ module eb_fir_tb;
   task automatic idle_cycles(int count);
     repeat (count) begin
       next_cycle();
-      tag_24   = '0;
-      ped_d    = 15'($urandom());
+      tag_24 = '0;
+      ped_d = 15'($urandom());
       ped_mask = 1'($urandom());
+      ped_played = 1'($urandom());
     end
   endtask
 
@@ -355,6 +496,7 @@ module eb_fir_tb;
       tag_24 = '0;
       ped_d = 15'($urandom());
       ped_mask = 1'($urandom());
+      ped_played = 1'($urandom());
       model_reset();
     end
     next_cycle();
@@ -377,7 +519,7 @@ module eb_fir_tb;
         if ((x - first) * CHANNELS + c == reset_at) return;
         next_cycle();
         next_sample(c, d, mask);
-        drive_sample(c, x, d, mask, commit);
+        drive_sample(c, x, d, mask, commit, random_correction(), $urandom_range(0, 49) == 0);
         // shadow writes are held off in a commit crossing, as in the chip
         // the bus has one address, so a cycle carries a write or a read
         if (!commit && x + 1 != next_commit && $urandom_range(0, 3) == 0) random_config_write();
@@ -407,29 +549,98 @@ module eb_fir_tb;
     end
   endtask
 
-  // lfilter vectors: coefficients from the stimulus file, committed at crossing 0
-  task automatic vector_section();
-    string stimulus_path;
-    string expected_path;
+  // corrections at the ends of their range on set-ups that reach the clip,
+  // the clamp of s and drop 15, then a commit that changes nothing
+  task automatic correction_corners();
+    logic [31:0] words[5][3];
+    words[0] = '{{6'd0, 10'd0, 6'd0, 10'd4}, 32'd0, 32'd0};
+    words[1] = '{
+        {6'd0, 10'd511, 6'd0, 10'd511},
+        {6'd0, 10'd511, 6'd0, 10'd511},
+        {12'd0, 4'd15, 6'd0, 10'd511}
+    };
+    words[2] = '{
+        {6'd0, 10'(-512), 6'd0, 10'(-512)},
+        {6'd0, 10'(-512), 6'd0, 10'(-512)},
+        {12'd0, 4'd15, 6'd0, 10'(-512)}
+    };
+    words[3] = '{
+        {6'd0, 10'd511, 6'd0, 10'd511},
+        {6'd0, 10'd511, 6'd0, 10'd511},
+        {12'd0, 4'd0, 6'd0, 10'd511}
+    };
+    words[4] = '{
+        {6'd0, 10'(-512), 6'd0, 10'(-512)},
+        {6'd0, 10'(-512), 6'd0, 10'(-512)},
+        {12'd0, 4'd0, 6'd0, 10'(-512)}
+    };
+    for (int c = 0; c < CHANNELS; c++) begin
+      for (int k = 0; k < 3; k++) begin
+        logic [31:0] data;
+        if (c < 5) data = words[c][k];
+        else begin
+          data = {6'd0, 10'(random_coefficient()), 6'd0, 10'(random_coefficient())};
+          if (k == 2) data[19:16] = 4'd15;
+        end
+        next_cycle();
+        config_write(SLICE, c, WORD_COEF01 + 4'(k), data, 4'hF);
+      end
+    end
+    for (int x = 0; x < 16; x++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        int d;
+        int correction;
+        case (c)
+          0: begin
+            d = (x % 2 == 0) ? 16383 : 10;
+            correction = (x % 2 == 0) ? S_MIN : S_MAX;
+          end
+          1, 2: begin
+            d = (x < 8) ? 16383 : -16384;
+            correction = (x % 2 == 0) ? S_MIN : S_MAX;
+          end
+          3, 4: begin
+            d = (x % 4 == 3) ? -16384 : 16383;
+            correction = random_correction();
+          end
+          default: begin
+            d = $urandom_range(0, 32767) - 16384;
+            correction = ($urandom_range(0, 1) != 0) ? S_MIN + $urandom_range(0, 50) :
+                S_MAX - $urandom_range(0, 50);
+          end
+        endcase
+        next_cycle();
+        drive_sample(c, x, d, 1'b0, x == 0 || x == 9, correction);
+      end
+    end
+  endtask
+
+  // lfilter vectors: coefficients from the stimulus file, committed at crossing 0.
+  // A header with a second number 3 gives a correction with every sample and
+  // s with every expected output.
+  task automatic vector_section(string stimulus_path, string expected_path);
     int stimulus;
     int expected;
     int crossings;
+    int fields;
+    string header;
     int values[TAPS+1];
     int d_row[CHANNELS];
     int mask_row[CHANNELS];
+    int corr_row[CHANNELS];
     int y_file[CHANNELS];
     int m5_file[CHANNELS];
+    int s_file[CHANNELS];
 
-    if (!$value$plusargs("fir_stimulus=%s", stimulus_path))
-      stimulus_path = "dv/tests/cases/fir_lfilter_stimulus.txt";
-    if (!$value$plusargs("fir_expected=%s", expected_path))
-      expected_path = "build/fir_lfilter_expected.txt";
     stimulus = $fopen(stimulus_path, "r");
     if (stimulus == 0) $fatal(1, "FAIL eb_fir_tb: cannot open %s", stimulus_path);
     expected = $fopen(expected_path, "r");
     if (expected == 0)
       $fatal(1, "FAIL eb_fir_tb: cannot open %s (run dv/scripts/fir_vectors.py)", expected_path);
-    if ($fscanf(stimulus, "%d", crossings) != 1) $fatal(1, "FAIL eb_fir_tb: bad stimulus header");
+    if ($fgets(header, stimulus) == 0) $fatal(1, "FAIL eb_fir_tb: bad stimulus header");
+    if ($sscanf(header, "%d", crossings) != 1) $fatal(1, "FAIL eb_fir_tb: bad stimulus header");
+    if ($sscanf(header, "%d %d", crossings, fields) != 2) fields = 2;
+    if (fields != 2 && fields != 3) $fatal(1, "FAIL eb_fir_tb: %0d fields per sample", fields);
 
     for (int c = 0; c < CHANNELS; c++) begin
       for (int k = 0; k <= TAPS; k++)
@@ -443,30 +654,44 @@ module eb_fir_tb;
     end
 
     for (int x = 0; x < crossings; x++) begin
-      for (int c = 0; c < CHANNELS; c++)
-      if ($fscanf(stimulus, "%d %d", d_row[c], mask_row[c]) != 2)
-        $fatal(1, "FAIL eb_fir_tb: stimulus ends at crossing %0d", x);
-      for (int c = 0; c < CHANNELS; c++)
-      if ($fscanf(expected, "%d %d", y_file[c], m5_file[c]) != 2)
-        $fatal(1, "FAIL eb_fir_tb: expected file ends at crossing %0d", x);
+      for (int c = 0; c < CHANNELS; c++) begin
+        corr_row[c] = 0;
+        if (fields == 3) begin
+          if ($fscanf(stimulus, "%d %d %d", d_row[c], mask_row[c], corr_row[c]) != 3)
+            $fatal(1, "FAIL eb_fir_tb: stimulus ends at crossing %0d", x);
+        end else if ($fscanf(stimulus, "%d %d", d_row[c], mask_row[c]) != 2)
+          $fatal(1, "FAIL eb_fir_tb: stimulus ends at crossing %0d", x);
+      end
+      for (int c = 0; c < CHANNELS; c++) begin
+        s_file[c] = 0;
+        if (fields == 3) begin
+          if ($fscanf(expected, "%d %d %d", y_file[c], m5_file[c], s_file[c]) != 3)
+            $fatal(1, "FAIL eb_fir_tb: expected file ends at crossing %0d", x);
+        end else if ($fscanf(expected, "%d %d", y_file[c], m5_file[c]) != 2)
+          $fatal(1, "FAIL eb_fir_tb: expected file ends at crossing %0d", x);
+      end
       for (int c = 0; c < CHANNELS; c++) begin
         next_cycle();
-        drive_sample(c, x, d_row[c], mask_row[c] != 0, x == 0);
+        drive_sample(c, x, d_row[c], mask_row[c] != 0, x == 0, corr_row[c]);
         // the model and the lfilter vectors must agree before the design is compared
-        if (expect_y[cycle+LATENCY] != y_file[c] || expect_m5[cycle+LATENCY] != (m5_file[c] != 0)) begin
+        if (expect_y[cycle+LATENCY] != y_file[c] || expect_m5[cycle+LATENCY] != (m5_file[c] != 0) ||
+            (fields == 3 && expect_s[cycle+LATENCY] != s_file[c])) begin
           errors++;
           if (errors <= 20)
             $display(
-                "ERROR vector crossing %0d channel %0d: model y %0d m5 %0b, lfilter y %0d m5 %0d",
+                "ERROR vector crossing %0d channel %0d: model y %0d m5 %0b s %0d, lfilter y %0d m5 %0d s %0d",
                 x,
                 c,
                 expect_y[cycle+LATENCY],
                 expect_m5[cycle+LATENCY],
+                expect_s[cycle+LATENCY],
                 y_file[c],
-                m5_file[c]
+                m5_file[c],
+                s_file[c]
             );
         end
-        vector_checked++;
+        if (fields == 3) corr_vector_checked++;
+        else vector_checked++;
       end
     end
     $fclose(stimulus);
@@ -475,6 +700,10 @@ module eb_fir_tb;
 
   initial begin
     int seed;
+    string stimulus_path;
+    string expected_path;
+    string corr_stimulus_path;
+    string corr_expected_path;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     cycle = 0;
@@ -484,6 +713,8 @@ module eb_fir_tb;
     tag_24 = '0;
     ped_d = '0;
     ped_mask = 1'b0;
+    ped_played = 1'b0;
+    corr = '0;
     cfg_write = 1'b0;
     cfg_read = 1'b0;
     cfg_addr = '0;
@@ -509,7 +740,22 @@ module eb_fir_tb;
 
     apply_reset(2);
     idle_cycles(24);
-    vector_section();
+    correction_corners();
+
+    if (!$value$plusargs("fir_stimulus=%s", stimulus_path))
+      stimulus_path = "dv/tests/cases/fir_lfilter_stimulus.txt";
+    if (!$value$plusargs("fir_expected=%s", expected_path))
+      expected_path = "build/fir_lfilter_expected.txt";
+    if (!$value$plusargs("fir_corr_stimulus=%s", corr_stimulus_path))
+      corr_stimulus_path = "dv/tests/cases/fir_corr_stimulus.txt";
+    if (!$value$plusargs("fir_corr_expected=%s", corr_expected_path))
+      corr_expected_path = "build/fir_corr_expected.txt";
+    apply_reset(2);
+    idle_cycles(24);
+    vector_section(stimulus_path, expected_path);
+    apply_reset(2);
+    idle_cycles(24);
+    vector_section(corr_stimulus_path, corr_expected_path);
     idle_cycles(LATENCY + 2);
 
     if (expect_y.size() != 0) begin
@@ -531,10 +777,27 @@ module eb_fir_tb;
       $display("      masked %0d mid-pulse commits %0d partial writes %0d reads %0d",
                masked_outputs, mid_pulse_commits, partial_writes, reads_checked);
     end
+    if (corr_large_drop15 == 0 || corr_clip_high == 0 || corr_clip_low == 0 || s_clamp_high == 0 ||
+        s_clamp_low == 0 || taint_from_mask == 0 || taint_from_pulse == 0 ||
+        taint_from_played == 0 || commits_changed == 0 || commits_unchanged == 0 ||
+        setup_pulses_checked == 0 || corr_vector_checked == 0) begin
+      errors++;
+      $display("ERROR corner not reached: large corr at drop 15 %0d clip by corr high %0d low %0d",
+               corr_large_drop15, corr_clip_high, corr_clip_low);
+      $display("      s clamp high %0d low %0d taint from mask %0d test pulse %0d playback %0d",
+               s_clamp_high, s_clamp_low, taint_from_mask, taint_from_pulse, taint_from_played);
+      $display("      commits changed %0d unchanged %0d setup reports %0d corr vectors %0d",
+               commits_changed, commits_unchanged, setup_pulses_checked, corr_vector_checked);
+    end
 
     $display(
-        "eb_fir_tb: %0d outputs checked (%0d against lfilter), %0d reads, %0d saturated, %0d clipped negative, %0d mid-pulse commits",
-        checked, vector_checked, reads_checked, saturated, clipped_negative, mid_pulse_commits);
+        "eb_fir_tb: %0d outputs checked (%0d against lfilter, %0d with corrections), %0d reads, %0d saturated, %0d clipped negative, %0d mid-pulse commits",
+        checked, vector_checked, corr_vector_checked, reads_checked, saturated, clipped_negative,
+        mid_pulse_commits);
+    $display(
+        "eb_fir_tb: %0d setup reports, %0d unchanged commits, corrections clipped high %0d low %0d, s clamped high %0d low %0d",
+        setup_pulses_checked, commits_unchanged, corr_clip_high, corr_clip_low, s_clamp_high,
+        s_clamp_low);
     if (errors != 0) $fatal(1, "FAIL eb_fir_tb: %0d errors", errors);
     $display("PASS eb_fir_tb");
     $finish;
