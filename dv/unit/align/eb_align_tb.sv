@@ -33,7 +33,7 @@ module eb_align_tb;
   logic [             31:0] cfg_wdata = 32'd0;
   logic [              3:0] cfg_wstrb = 4'd0;
 
-  wire  [    `EB_TAG_W-1:0] tag_0 = {rst_n, tag_body[`EB_TAG_W-2:0]};
+  wire  [    `EB_TAG_W-1:0] tag_0;
   wire  [129*`EB_TAG_W-1:0] taps;
   wire  [             31:0] cfg_rdata;
   wire  [             13:0] al_raw;
@@ -41,6 +41,8 @@ module eb_align_tb;
   wire                      lane_locked;
   wire                      lane_error;
   wire                      channel_error;
+
+  assign tag_0 = {tag_body[`EB_TAG_W-1:`EB_TAG_VALID+1], rst_n, tag_body[`EB_TAG_VALID-1:0]};
 
   eb_tag_chain #(
       .DEPTH(128)

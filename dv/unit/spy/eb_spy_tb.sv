@@ -50,7 +50,7 @@ module eb_spy_tb;
   logic                           acc_valid = 1'b0;
   logic                           tp_fire = 1'b0;
 
-  wire  [          `EB_TAG_W-1:0] tag_0 = {rst_n, tag_body[`EB_TAG_W-2:0]};
+  wire  [          `EB_TAG_W-1:0] tag_0;
   wire  [(DEPTH+1)*`EB_TAG_W-1:0] taps;
   wire  [          `EB_TAG_W-1:0] tag_20 = taps[20*`EB_TAG_W+:`EB_TAG_W];
   wire  [          `EB_TAG_W-1:0] tag_22 = taps[22*`EB_TAG_W+:`EB_TAG_W];
@@ -61,6 +61,8 @@ module eb_spy_tb;
   wire  [                   31:0] cfg_rdata = playback_rdata | spy_rdata;
   wire  [                   13:0] pb_raw;
   wire                            pb_mask;
+
+  assign tag_0 = {tag_body[`EB_TAG_W-1:`EB_TAG_VALID+1], rst_n, tag_body[`EB_TAG_VALID-1:0]};
 
   // aligned, sample and result words are functions of the tag at their offset
   function automatic logic [15:0] aligned_word(int index, int phase);
