@@ -37,7 +37,9 @@ module eb_align #(
     output wire                      al_mask,
     output wire                      lane_locked,
     output wire                      lane_error,
-    output wire                      channel_error
+    output wire                      channel_error,
+    output wire                      setup_changed,
+    output wire [   `EB_PHASE_W-1:0] setup_channel
 );
 
   localparam CHANNELS = `EB_CHANNELS_PER_SLICE;
@@ -239,19 +241,31 @@ module eb_align #(
       .rd_data(ram_rd_data)
   );
 
+  // Only the coarse delay counts as a setup change. The active copy loads at
+  // tag_22, so at tag_20 it still holds the old delay.
+  wire read_delay_changed = read_en && read_commit && (read_channel < CHANNELS) &&
+      (delay_shadow_table[read_channel*DELAY_W+:DELAY_W] !=
+       delay_active_table[read_channel*DELAY_W+:DELAY_W]);
+
   // read stage, offset 21
-  reg                   read_en_reg;
+  reg setup_changed_reg;
+  reg [`EB_PHASE_W-1:0] setup_channel_reg;
+  reg read_en_reg;
   reg [`EB_PHASE_W-1:0] read_channel_reg;
-  reg [            4:0] read_slot_reg;
-  reg                   read_soft_mask_reg;
+  reg [4:0] read_slot_reg;
+  reg read_soft_mask_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      setup_changed_reg <= 1'b0;
+      setup_channel_reg <= {`EB_PHASE_W{1'b0}};
       read_en_reg <= 1'b0;
       read_channel_reg <= {`EB_PHASE_W{1'b0}};
       read_slot_reg <= 5'd0;
       read_soft_mask_reg <= 1'b0;
     end else begin
+      setup_changed_reg <= read_delay_changed;
+      setup_channel_reg <= read_delay_changed ? read_channel : {`EB_PHASE_W{1'b0}};
       read_en_reg <= read_en;
       read_channel_reg <= read_channel;
       read_slot_reg <= read_slot;
@@ -348,5 +362,7 @@ module eb_align #(
   assign lane_locked = (lock_state == LANE_LOCKED);
   assign lane_error = lane_sticky_reg;
   assign channel_error = |sticky_reg;
+  assign setup_changed = setup_changed_reg;
+  assign setup_channel = setup_channel_reg;
 
 endmodule

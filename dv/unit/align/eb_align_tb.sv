@@ -1,5 +1,6 @@
-// Directed self-checking test of eb_align: lock, skew sweep, coarse delay,
-// parity masking, sticky flags and their clear rule, with RAM collision checks
+// Directed self-checking test of eb_align: lock, skew sweep, coarse delay and
+// its setup reports, parity masking, sticky flags and their clear rule, with
+// RAM collision checks
 `timescale 1ns / 1ps
 `include "eb_defs.vh"
 
@@ -41,6 +42,8 @@ module eb_align_tb;
   wire                      lane_locked;
   wire                      lane_error;
   wire                      channel_error;
+  wire                      setup_changed;
+  wire  [  `EB_PHASE_W-1:0] setup_channel;
 
   assign tag_0 = {tag_body[`EB_TAG_W-1:`EB_TAG_VALID+1], rst_n, tag_body[`EB_TAG_VALID-1:0]};
 
@@ -78,7 +81,9 @@ module eb_align_tb;
       .al_mask       (al_mask),
       .lane_locked   (lane_locked),
       .lane_error    (lane_error),
-      .channel_error (channel_error)
+      .channel_error (channel_error),
+      .setup_changed (setup_changed),
+      .setup_channel (setup_channel)
   );
 
   // ---------------------------------------------------------------------
@@ -197,6 +202,10 @@ module eb_align_tb;
   int                unmasked_words = 0;
   int                collisions = 0;
   int                lane_errors_seen = 0;
+  bit                m_setup_expect = 0;
+  int                m_setup_channel = 0;
+  int                setup_reports = 0;
+  int                unchanged_commits = 0;
 
   task automatic check(bit condition, string what);
     if (!condition) begin
@@ -428,6 +437,28 @@ module eb_align_tb;
       check(lane_error == m_lane_sticky, "lane error flag");
       check(channel_error == (m_sticky.or() != 0), "channel error flag");
       check(cfg_rdata == m_rdata, $sformatf("cfg read %h expected %h", cfg_rdata, m_rdata));
+    end
+
+    // setup report of the commit seen at tap 20 in the last cycle
+    if (s_rst_n) begin
+      if (m_setup_expect) setup_reports++;
+      check(
+          setup_changed == m_setup_expect &&
+                (!m_setup_expect || setup_channel == 4'(m_setup_channel)),
+          $sformatf(
+          "setup_changed %0d channel %0d, expected %0d channel %0d",
+          setup_changed,
+          setup_channel,
+          m_setup_expect,
+          m_setup_channel
+          ));
+    end else check(!setup_changed, "setup_changed in reset");
+    m_setup_expect  = 0;
+    m_setup_channel = 0;
+    if (tag_hist[20].valid && tag_hist[20].commit) begin
+      m_setup_channel = tag_hist[20].phase;
+      m_setup_expect  = m_delay_shadow[m_setup_channel] != m_delay_active[m_setup_channel];
+      if (!m_setup_expect) unchanged_commits++;
     end
 
     // align RAM collision, also asserted by the RAM checker
@@ -666,7 +697,10 @@ module eb_align_tb;
 
     $display("compared %0d aligned words, %0d unmasked, %0d lane errors, %0d RAM collisions",
              compared_words, unmasked_words, lane_errors_seen, collisions);
+    $display("%0d setup reports, %0d commits of an unchanged delay", setup_reports,
+             unchanged_commits);
     check(unmasked_words > 20000, "enough unmasked words compared");
+    check(setup_reports > 0 && unchanged_commits > 0, "changed and unchanged commits seen");
     if (errors == 0) begin
       $display("PASS eb_align_tb");
     end else begin
