@@ -29,7 +29,9 @@ module eb_ped #(
     output wire [       `EB_D_W-1:0] ped_d,
     output wire                      ped_mask,
     output wire [     `EB_RAW_W-1:0] ped_raw,
-    output wire [    `EB_LANE_W-1:0] sample_word
+    output wire [    `EB_LANE_W-1:0] sample_word,
+    output wire                      setup_changed,
+    output wire [   `EB_PHASE_W-1:0] setup_channel
 );
 
   localparam CHANNELS = `EB_CHANNELS_PER_SLICE;
@@ -141,6 +143,27 @@ module eb_ped #(
       end
     end
   end
+
+  // setup change report, the cycle after the commit; ZS_THR does not count
+  reg setup_changed_reg;
+  reg [`EB_PHASE_W-1:0] setup_channel_reg;
+
+  wire setup_differs = (shadow_shift_reg[index] != active_shift_reg[index]) ||
+      (shadow_band_reg[index] != active_band_reg[index]) ||
+      (shadow_enable_reg[index] != active_enable_reg[index]) || load_armed_reg[index];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      setup_changed_reg <= 1'b0;
+      setup_channel_reg <= {`EB_PHASE_W{1'b0}};
+    end else begin
+      setup_changed_reg <= commit && setup_differs;
+      setup_channel_reg <= (commit && setup_differs) ? index : {`EB_PHASE_W{1'b0}};
+    end
+  end
+
+  assign setup_changed = setup_changed_reg;
+  assign setup_channel = setup_channel_reg;
 
   // stage 1: read the channel
   reg [3:0] s1_channel_reg;

@@ -34,25 +34,29 @@ module eb_ped_tb;
   logic                      ped_mask;
   logic [     `EB_RAW_W-1:0] ped_raw;
   logic [              15:0] sample_word;
+  logic                      setup_changed;
+  logic [   `EB_PHASE_W-1:0] setup_channel;
 
   eb_ped #(
       .SLICE(SLICE)
   ) u_ped (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .tag_22     (tag_22),
-      .al_raw     (al_raw),
-      .al_mask    (al_mask),
-      .cfg_write  (cfg_write),
-      .cfg_read   (cfg_read),
-      .cfg_addr   (cfg_addr),
-      .cfg_wdata  (cfg_wdata),
-      .cfg_wstrb  (cfg_wstrb),
-      .cfg_rdata  (cfg_rdata),
-      .ped_d      (ped_d),
-      .ped_mask   (ped_mask),
-      .ped_raw    (ped_raw),
-      .sample_word(sample_word)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tag_22       (tag_22),
+      .al_raw       (al_raw),
+      .al_mask      (al_mask),
+      .cfg_write    (cfg_write),
+      .cfg_read     (cfg_read),
+      .cfg_addr     (cfg_addr),
+      .cfg_wdata    (cfg_wdata),
+      .cfg_wstrb    (cfg_wstrb),
+      .cfg_rdata    (cfg_rdata),
+      .ped_d        (ped_d),
+      .ped_mask     (ped_mask),
+      .ped_raw      (ped_raw),
+      .sample_word  (sample_word),
+      .setup_changed(setup_changed),
+      .setup_channel(setup_channel)
   );
 
   initial begin
@@ -85,6 +89,9 @@ module eb_ped_tb;
   logic [31:0] read_expect;
   int errors;
   int checked;
+  int setup_at[int];
+  int setup_reports;
+  int unchanged_commits;
 
   function automatic void model_reset();
     for (int c = 0; c < CHANNELS; c++) begin
@@ -110,8 +117,11 @@ module eb_ped_tb;
 
   // one crossing of one channel
   function automatic void model_sample(int c, int raw, bit mask, bit empty, bit commit,
-                                       output int d, output bit above);
+                                       output int d, output bit above, output bit changed);
+    changed = 1'b0;
     if (commit) begin
+      changed = shadow[c].shift != active[c].shift || shadow[c].band != active[c].band ||
+          shadow[c].enable != active[c].enable || load_armed[c];
       active[c] = shadow[c];
       if (load_armed[c]) begin
         pedestal[c] = longint'(load_value[c]);
@@ -155,6 +165,29 @@ module eb_ped_tb;
       expect_d.delete(cycle);
       expect_word.delete(cycle);
       expect_what.delete(cycle);
+    end
+    if (setup_at.exists(cycle)) begin
+      setup_reports++;
+      if (setup_changed !== 1'b1 || setup_channel !== 4'(setup_at[cycle])) begin
+        errors++;
+        if (errors <= 20)
+          $display(
+              "ERROR cycle %0d: setup_changed %0b channel %0d, expected a report of channel %0d",
+              cycle,
+              setup_changed,
+              setup_channel,
+              setup_at[cycle]
+          );
+      end
+      setup_at.delete(cycle);
+    end else if (setup_changed !== 1'b0) begin
+      errors++;
+      if (errors <= 20)
+        $display(
+            "ERROR cycle %0d: setup_changed for channel %0d without a changing commit",
+            cycle,
+            setup_channel
+        );
     end
     if (read_pending) begin
       if (cfg_rdata !== read_expect) begin
@@ -267,12 +300,15 @@ module eb_ped_tb;
       bit mask;
       int d;
       bit above;
+      bit changed;
       next_cycle();
       stimulus(c, x, raw, mask);
       tag_22  = make_tag(c, x, empty, commit);
       al_raw  = 14'(raw);
       al_mask = mask;
-      model_sample(c, raw, mask, empty, commit, d, above);
+      model_sample(c, raw, mask, empty, commit, d, above, changed);
+      if (changed) setup_at[cycle+1] = c;
+      else if (commit) unchanged_commits++;
       expect_d[cycle+LATENCY] = 15'(d);
       expect_word[cycle+LATENCY] = {above, mask, 14'(raw)};
       expect_what[cycle+LATENCY] = $sformatf("channel %0d crossing %0d", c, x);
@@ -324,6 +360,8 @@ module eb_ped_tb;
     cfg_wdata = '0;
     cfg_wstrb = '0;
     read_pending = 1'b0;
+    setup_reports = 0;
+    unchanged_commits = 0;
     model_reset();
     repeat (3) next_cycle();
     rst_n = 1'b1;
@@ -373,6 +411,12 @@ module eb_ped_tb;
         config_write(0, WORD_ZS_THR, 32'd995, 4'hF);
         config_write(2, WORD_PED_CONFIG, {15'd0, 1'b0, 8'd2, 5'd0, 3'd3}, 4'hF);
       end
+
+      // writes of the values in force change nothing at the commit
+      if (x == THIRD_COMMIT - 10) begin
+        config_write(5, WORD_PED_CONFIG, {15'd0, 1'b1, 8'd255, 5'd0, 3'd2}, 4'hF);
+        config_write(7, WORD_ZS_THR, 32'd100, 4'hF);
+      end
     end
 
     // expected end states, independent of the model
@@ -409,6 +453,7 @@ module eb_ped_tb;
     expect_d.delete();
     expect_word.delete();
     expect_what.delete();
+    setup_at.delete();
     next_cycle();
     rst_n = 1'b1;
     read_back_all();
@@ -419,7 +464,12 @@ module eb_ped_tb;
       errors++;
       $display("ERROR %0d outputs never checked", expect_d.size());
     end
-    $display("eb_ped_tb: %0d samples checked", checked);
+    if (setup_reports == 0 || unchanged_commits == 0) begin
+      errors++;
+      $display("ERROR setup reports %0d, unchanged commits %0d", setup_reports, unchanged_commits);
+    end
+    $display("eb_ped_tb: %0d samples checked, %0d setup reports, %0d unchanged commits", checked,
+             setup_reports, unchanged_commits);
     if (errors != 0) $fatal(1, "FAIL eb_ped_tb: %0d errors", errors);
     $display("PASS eb_ped_tb");
     $finish;
