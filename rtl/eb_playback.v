@@ -29,7 +29,8 @@ module eb_playback #(
     input  wire [     `EB_RAW_W-1:0] al_raw,
     input  wire                      al_mask,
     output wire [     `EB_RAW_W-1:0] pb_raw,
-    output wire                      pb_mask
+    output wire                      pb_mask,
+    output wire                      pb_played
 );
 
   localparam CHANNELS = `EB_CHANNELS_PER_SLICE;
@@ -208,6 +209,22 @@ module eb_playback #(
   // its way into eb_ped and the offset stays 22.
   assign pb_raw  = use_reg ? raw_reg : al_raw;
   assign pb_mask = use_reg ? mask_reg : al_mask;
+
+  // played flag, offset 24 beside ped_d of the same sample
+  reg played_23_reg;
+  reg played_24_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      played_23_reg <= 1'b0;
+      played_24_reg <= 1'b0;
+    end else begin
+      played_23_reg <= use_reg;
+      played_24_reg <= played_23_reg;
+    end
+  end
+
+  assign pb_played = played_24_reg;
 
   // configuration read
   reg [31:0] cfg_rdata_reg;

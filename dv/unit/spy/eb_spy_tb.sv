@@ -61,6 +61,7 @@ module eb_spy_tb;
   wire  [                   31:0] cfg_rdata = playback_rdata | spy_rdata;
   wire  [                   13:0] pb_raw;
   wire                            pb_mask;
+  wire                            pb_played;
 
   assign tag_0 = {tag_body[`EB_TAG_W-1:`EB_TAG_VALID+1], rst_n, tag_body[`EB_TAG_VALID-1:0]};
 
@@ -106,7 +107,8 @@ module eb_spy_tb;
       .al_raw         (al_word[13:0]),
       .al_mask        (al_word[14]),
       .pb_raw         (pb_raw),
-      .pb_mask        (pb_mask)
+      .pb_mask        (pb_mask),
+      .pb_played      (pb_played)
   );
 
   eb_spy #(
@@ -305,6 +307,7 @@ module eb_spy_tb;
 
   int                     errors = 0;
   int                     played_words = 0;
+  int                     played_flags = 0;
   int                     passed_words = 0;
   int                     held_writes = 0;
   int                     spy_data_reads = 0;
@@ -496,6 +499,7 @@ module eb_spy_tb;
   task automatic check_outputs();
     tag_t t;
     logic [15:0] expected;
+    bit played;
     t = tag_hist[22];
     if (rst_n && t.valid) begin
       expected = aligned_word(t.index, t.phase);
@@ -518,6 +522,20 @@ module eb_spy_tb;
     end
     if (rst_n) begin
       check(cfg_rdata == m_rdata, $sformatf("cfg read %h expected %h", cfg_rdata, m_rdata));
+    end
+
+    // played flag of the sample at offset 24
+    t = tag_hist[24];
+    played = t.valid && playback_of.exists(t.serial) && playback_of[t.serial].enable;
+    if (rst_n) begin
+      if (played) played_flags++;
+      check(pb_played == played, $sformatf(
+            "crossing %0d channel %0d: pb_played %0d, expected %0d",
+            t.crossing,
+            t.phase,
+            pb_played,
+            played
+            ));
     end
     if (tag_hist[79].valid) check(tag_79 == tag_encode(tag_hist[79]), "tag tap 79");
   endtask
@@ -833,12 +851,13 @@ module eb_spy_tb;
     lane_read(SLICE, WORD_SPY_DATA, value);
     check(value == 0 && m_mode == RING_RUN, "ring records after reset");
 
-    $display("%0d played and %0d passed words, %0d held writes, %0d freezes", played_words,
-             passed_words, held_writes, freezes);
+    $display("%0d played and %0d passed words, %0d played flags, %0d held writes, %0d freezes",
+             played_words, passed_words, played_flags, held_writes, freezes);
     $display("%0d SPY_DATA reads, %0d with data", spy_data_reads, spy_nonzero_reads);
     check(freezes == 8, $sformatf("%0d freezes", freezes));
     check(spy_nonzero_reads > 2000, "enough spy words read");
     check(played_words > 20000, "enough played words");
+    check(played_flags > 20000, "enough played flags");
     if (errors == 0) begin
       $display("PASS eb_spy_tb");
     end else begin
