@@ -49,7 +49,8 @@ Units
      - calibration and result word
    * - ``eb_playback``
      - slice
-     - playback memory, replaces aligned words at offset 22
+     - playback memory, replaces aligned words at offset 22 and flags them
+       (``pb_played``) at offset 24
    * - ``eb_spy``
      - slice
      - spy memory, records sample or result words
@@ -250,7 +251,8 @@ Channel setup changes
 ``eb_align``, ``eb_ped`` and ``eb_fir`` each report a commit that changes a
 channel's setup with a one-cycle ``setup_changed`` pulse and the channel number
 ``setup_channel``, in the cycle after the commit of that channel (offsets 21,
-23 and 25 of crossing ``B``). ``eb_bunch_ped`` collects them and acts at its
+23 and 25 of crossing ``B``). ``setup_channel`` is zero in the other cycles.
+``eb_bunch_ped`` collects them and acts at its
 own boundary point, offset 50 of channel 0 of crossing ``B``, when every
 report of that commit is in: it works out the new installed bit of every
 channel (clears first, then a finished install or an armed install command)
@@ -397,15 +399,18 @@ The number after a signal group is its offset.
    * - ``eb_align``
      - ``s_lane_data[15:0]``, ``tag_0``, ``tag_20``, ``tag_22``,
        ``orbit_length[11:0]`` (active), ``clear_flags``
-     - 22: ``al_raw[13:0]``, ``al_mask``; ``lane_locked``, ``lane_error``,
+     - 22: ``al_raw[13:0]``, ``al_mask``; 21: ``setup_changed``,
+       ``setup_channel[3:0]``; ``lane_locked``, ``lane_error``,
        ``channel_error``
    * - ``eb_ped``
      - ``tag_22``, 22: ``al_raw``, ``al_mask``
      - 24: ``ped_d[14:0]`` (signed), ``ped_mask``, ``ped_raw[13:0]``,
-       ``sample_word[15:0]``
+       ``sample_word[15:0]``; 23: ``setup_changed``, ``setup_channel[3:0]``
    * - ``eb_fir``
-     - ``tag_24``, 24: ``ped_d``, ``ped_mask``
-     - 60: ``fir_y[15:0]``, ``fir_m5``
+     - ``tag_24``, 24: ``ped_d``, ``ped_mask``, ``pb_played`` (as
+       ``ped_played``); 56: ``corr[12:0]`` (signed)
+     - 60: ``fir_y[15:0]``, ``fir_m5``, ``fir_s[12:0]`` (signed), ``fir_t5``;
+       25: ``setup_changed``, ``setup_channel[3:0]``
    * - ``eb_sat``
      - ``tag_24``, 24: ``ped_raw``, ``ped_d``, ``ped_mask``;
        ``sat_code[13:0]``, ``veto[3:0]`` (shadow)
