@@ -156,19 +156,21 @@ module eb_slice #(
   eb_fir #(
       .SLICE(SLICE)
   ) u_fir (
-      .clk      (clk),
-      .rst_n    (rst_n[`EB_RESET_FIR]),
-      .tag_24   (tag_24),
-      .ped_d    (ped_d),
-      .ped_mask (ped_mask),
-      .cfg_write(cfg_write),
-      .cfg_read (cfg_read),
-      .cfg_addr (cfg_addr),
-      .cfg_wdata(cfg_wdata),
-      .cfg_wstrb(cfg_wstrb),
-      .cfg_rdata(fir_rdata),
-      .fir_y    (fir_y),
-      .fir_m5   (fir_m5)
+      .clk       (clk),
+      .rst_n     (rst_n[`EB_RESET_FIR]),
+      .tag_24    (tag_24),
+      .ped_d     (ped_d),
+      .ped_mask  (ped_mask),
+      .ped_played(1'b0),
+      .corr      ({`EB_CORR_W{1'b0}}),
+      .cfg_write (cfg_write),
+      .cfg_read  (cfg_read),
+      .cfg_addr  (cfg_addr),
+      .cfg_wdata (cfg_wdata),
+      .cfg_wstrb (cfg_wstrb),
+      .cfg_rdata (fir_rdata),
+      .fir_y     (fir_y),
+      .fir_m5    (fir_m5)
   );
 
   eb_sat #(
