@@ -50,7 +50,7 @@ module eb_spy_tb;
   logic                           acc_valid = 1'b0;
   logic                           tp_fire = 1'b0;
 
-  wire  [          `EB_TAG_W-1:0] tag_0 = {rst_n, tag_body[`EB_TAG_W-2:0]};
+  wire  [          `EB_TAG_W-1:0] tag_0;
   wire  [(DEPTH+1)*`EB_TAG_W-1:0] taps;
   wire  [          `EB_TAG_W-1:0] tag_20 = taps[20*`EB_TAG_W+:`EB_TAG_W];
   wire  [          `EB_TAG_W-1:0] tag_22 = taps[22*`EB_TAG_W+:`EB_TAG_W];
@@ -61,6 +61,9 @@ module eb_spy_tb;
   wire  [                   31:0] cfg_rdata = playback_rdata | spy_rdata;
   wire  [                   13:0] pb_raw;
   wire                            pb_mask;
+  wire                            pb_played;
+
+  assign tag_0 = {tag_body[`EB_TAG_W-1:`EB_TAG_VALID+1], rst_n, tag_body[`EB_TAG_VALID-1:0]};
 
   // aligned, sample and result words are functions of the tag at their offset
   function automatic logic [15:0] aligned_word(int index, int phase);
@@ -104,7 +107,8 @@ module eb_spy_tb;
       .al_raw         (al_word[13:0]),
       .al_mask        (al_word[14]),
       .pb_raw         (pb_raw),
-      .pb_mask        (pb_mask)
+      .pb_mask        (pb_mask),
+      .pb_played      (pb_played)
   );
 
   eb_spy #(
@@ -303,6 +307,7 @@ module eb_spy_tb;
 
   int                     errors = 0;
   int                     played_words = 0;
+  int                     played_flags = 0;
   int                     passed_words = 0;
   int                     held_writes = 0;
   int                     spy_data_reads = 0;
@@ -494,6 +499,7 @@ module eb_spy_tb;
   task automatic check_outputs();
     tag_t t;
     logic [15:0] expected;
+    bit played;
     t = tag_hist[22];
     if (rst_n && t.valid) begin
       expected = aligned_word(t.index, t.phase);
@@ -516,6 +522,20 @@ module eb_spy_tb;
     end
     if (rst_n) begin
       check(cfg_rdata == m_rdata, $sformatf("cfg read %h expected %h", cfg_rdata, m_rdata));
+    end
+
+    // played flag of the sample at offset 24
+    t = tag_hist[24];
+    played = t.valid && playback_of.exists(t.serial) && playback_of[t.serial].enable;
+    if (rst_n) begin
+      if (played) played_flags++;
+      check(pb_played == played, $sformatf(
+            "crossing %0d channel %0d: pb_played %0d, expected %0d",
+            t.crossing,
+            t.phase,
+            pb_played,
+            played
+            ));
     end
     if (tag_hist[79].valid) check(tag_79 == tag_encode(tag_hist[79]), "tag tap 79");
   endtask
@@ -831,12 +851,13 @@ module eb_spy_tb;
     lane_read(SLICE, WORD_SPY_DATA, value);
     check(value == 0 && m_mode == RING_RUN, "ring records after reset");
 
-    $display("%0d played and %0d passed words, %0d held writes, %0d freezes", played_words,
-             passed_words, held_writes, freezes);
+    $display("%0d played and %0d passed words, %0d played flags, %0d held writes, %0d freezes",
+             played_words, passed_words, played_flags, held_writes, freezes);
     $display("%0d SPY_DATA reads, %0d with data", spy_data_reads, spy_nonzero_reads);
     check(freezes == 8, $sformatf("%0d freezes", freezes));
     check(spy_nonzero_reads > 2000, "enough spy words read");
     check(played_words > 20000, "enough played words");
+    check(played_flags > 20000, "enough played flags");
     if (errors == 0) begin
       $display("PASS eb_spy_tb");
     end else begin
