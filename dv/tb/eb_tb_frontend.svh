@@ -52,6 +52,7 @@ class eb_lane_driver;
   function int signal(eb_frontend fe, int c, longint n);
     int value = pedestal[c] + fe.noise_sample();
     longint now = n * fe.steps_per_crossing;
+    if (fe.knobs.train_on) value += fe.train_offset(15 * lane + c);
     for (int i = active[c].size() - 1; i >= 0; i--) begin
       longint t = now - active[c][i].start;
       if (t >= fe.entries) active[c].delete(i);
@@ -104,8 +105,8 @@ class eb_frontend;
   bit            realign_next;
   int            shape             [];
   int            entries;
-  int            steps_per_ns            = 4;
-  int            steps_per_crossing      = 100;
+  int            steps_per_ns                                                    = 4;
+  int            steps_per_crossing                                              = 100;
   int            noise             [];
   int            noise_index;
   int            coefficients      [5 ];
@@ -113,6 +114,7 @@ class eb_frontend;
   bit            tables_ok;
   eb_lane_driver lanes             [];
   eb_pulse       log               [$ ];
+  int            train_level       [$ ];  // 1/16 ADC counts, by crossing number
 
   function new(eb_knobs knobs);
     this.knobs = knobs;
@@ -163,6 +165,32 @@ class eb_frontend;
     end
     $fclose(fd);
     return 1;
+  endfunction
+
+  // Train baseline of channel g at the current crossing number. The level starts from the floor
+  // at crossing 0 of every orbit, as after an abort gap, so the pattern does not depend on the
+  // orbit length.
+  function int train_offset(int g);
+    while (train_level.size() <= crossing) begin
+      int x;
+      int level;
+      int target;
+      int rate;
+      bit in_train;
+      x = train_level.size();
+      level = x == 0 ? 16 * knobs.train_floor : train_level[x-1];
+      in_train = x >= knobs.train_start &&
+          (x - knobs.train_start) % (knobs.train_length + knobs.train_gap) < knobs.train_length;
+      target = 16 * (in_train ? knobs.train_peak : knobs.train_floor);
+      rate = in_train ? knobs.train_rise : knobs.train_decay;
+      train_level.push_back(level + (target - level) * rate / 16);
+    end
+    return int'(real'(train_level[crossing]) * knobs.train_scale[g] / 1600.0);
+  endfunction
+
+  // to be called after the train knobs change
+  function void train_changed();
+    train_level.delete();
   endfunction
 
   function int noise_sample();

@@ -13,6 +13,18 @@ class eb_knobs;
   int    pedestal = 100;
   int    noise_sigma = 256;  // 1/256 ADC counts
 
+  // Baseline shift along bunch trains, by crossing number. Levels are in ADC counts and the
+  // rates in sixteenths of the remaining step per crossing. Off by default.
+  int    train_on = 0;
+  int    train_start = 3;  // first crossing of the first train
+  int    train_length = 10;
+  int    train_gap = 6;
+  int    train_peak = 30;
+  int    train_floor = -4;
+  int    train_rise = 5;
+  int    train_decay = 4;
+  int    train_scale[240];  // per cent of the pattern, per channel
+
   // random pulses on every channel
   int    pulse_per_mille = 0;  // chance per channel and crossing
   int    pulse_isolation = 8;  // crossings between pulses of a channel
@@ -40,6 +52,10 @@ class eb_knobs;
   int    watchdog = 60000;  // cycles without progress
   int    print_limit = 40;
   int    verbose = 0;
+
+  function new();
+    foreach (train_scale[g]) train_scale[g] = 40 + (37 * g) % 121;
+  endfunction
 
   function void from_plusargs();
     string text;
