@@ -59,6 +59,8 @@ class eb_axil_txn;
   longint        w_cycle;
   longint        ar_cycle;
   longint        r_valid_cycle      = -1;
+  longint        b_valid_cycle      = -1;
+  longint        handshake_cycle    = -1;
   longint        done_cycle;
 endclass
 
@@ -67,11 +69,14 @@ class eb_axil_master;
   eb_knobs           knobs;
   eb_scoreboard      sb;
   eb_coverage        cov;
-  eb_axil_txn        writes    [$];
-  eb_axil_txn        reads     [$];
+  eb_axil_txn        writes         [$];
+  eb_axil_txn        reads          [$];
   eb_axil_txn        write_now;
   eb_axil_txn        read_now;
   int                completed;
+  int                table_accesses;
+
+  localparam int TABLE_RESPONSE_LIMIT = 32;
 
   function new(virtual eb_axil_if vif, eb_knobs knobs, eb_scoreboard sb, eb_coverage cov);
     this.vif = vif;
@@ -113,9 +118,12 @@ class eb_axil_master;
       end
       if (write_now.aw_done && write_now.w_done && !write_now.reported) begin
         write_now.reported = 1;
+        write_now.handshake_cycle = cycle;
         write_now.expected_response = sb.write(write_now.addr, write_now.data, write_now.strb);
       end
+      if (vif.bvalid === 1'b1 && write_now.b_valid_cycle < 0) write_now.b_valid_cycle = cycle;
       if (vif.bvalid === 1'b1 && vif.bready) begin
+        check_table_response(write_now, write_now.handshake_cycle, write_now.b_valid_cycle);
         if (!write_now.reported)
           sb.error($sformatf("AXI write of 0x%04x", write_now.addr), "B after AW and W",
                    "B before the address and data handshakes");
@@ -145,6 +153,8 @@ class eb_axil_master;
       end
       if (vif.rvalid === 1'b1 && read_now.r_valid_cycle < 0) read_now.r_valid_cycle = cycle;
       if (vif.rvalid === 1'b1 && vif.rready) begin
+        check_table_response(read_now, read_now.ar_done ? read_now.ar_cycle : -1,
+                             read_now.r_valid_cycle);
         if (!read_now.ar_done)
           sb.error($sformatf("AXI read of 0x%04x", read_now.addr), "R after AR",
                    "R before the address handshake");
@@ -160,6 +170,16 @@ class eb_axil_master;
     end else if (vif.rvalid === 1'b1 && !closed) begin
       sb.error("AXI read channel idle", "RVALID low", "RVALID high");
     end
+  endfunction
+
+  // A TABLE_DATA response is due at most 32 cycles after its handshake
+  function void check_table_response(eb_axil_txn t, longint handshake, longint response);
+    if (t.addr[15:2] != REG_TABLE_DATA[15:2] || handshake < 0) return;
+    table_accesses++;
+    if (response - handshake > TABLE_RESPONSE_LIMIT)
+      sb.error($sformatf("TABLE_DATA %s, handshake at %0d", t.write ? "write" : "read", handshake),
+               $sformatf("response within %0d cycles", TABLE_RESPONSE_LIMIT), $sformatf(
+               "response %0d cycles later", response - handshake));
   endfunction
 
   function void abort();

@@ -1,13 +1,18 @@
 // Scoreboard: the reference model and the count of every mismatch
 
 class eb_scoreboard;
-  chandle model;
-  int     num_slices;
-  int     print_limit;
-  int     printed;
-  int     tb_errors;
-  longint cycle;
-  string  first_error;
+  chandle      model;
+  int          num_slices;
+  int          print_limit;
+  int          printed;
+  int          tb_errors;
+  longint      cycle;
+  string       first_error;
+
+  // model's answer to the latest read
+  int unsigned last_expected;
+  int unsigned last_mask;
+  int          last_response;
 
   function new(int num_slices, int print_limit);
     this.num_slices = num_slices;
@@ -61,6 +66,9 @@ class eb_scoreboard;
     int unsigned mask;
     int response = eb_model_read(model, 32'(addr), ar_cycle, expected, mask);
     drain();
+    last_expected = expected;
+    last_mask = mask;
+    last_response = response;
     if (2'(response) != seen_response)
       error($sformatf("AXI read of 0x%04x", addr), $sformatf("RRESP %0d", response), $sformatf(
             "RRESP %0d", seen_response));
