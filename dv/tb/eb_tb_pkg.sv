@@ -108,6 +108,12 @@ package eb_tb_pkg;
   localparam int STAT_LANE_ERRORS = 11;
   localparam int STAT_PARITY_ERRORS = 12;
 
+  localparam int STICKY_LEARN_DISCARD = 7;
+  localparam int BUNCH_APPLY = 0;
+  localparam int BUNCH_INSTALL = 1;
+  localparam int BUNCH_INSTALLED = 8;
+  localparam int TABLE_INCREMENT = 31;
+
   // Register map
   localparam bit [15:0] REG_ID = 16'h0000;
   localparam bit [15:0] REG_COMMIT = 16'h0004;
@@ -131,6 +137,14 @@ package eb_tb_pkg;
   localparam bit [15:0] REG_RATE_CONFIG = 16'h0060;
   localparam bit [15:0] REG_SPY_CONFIG = 16'h0064;
   localparam bit [15:0] REG_PLAYBACK_CONFIG = 16'h0068;
+  localparam bit [15:0] REG_LOST_COUNT = 16'h002C;
+  localparam bit [15:0] REG_LEARN_CONFIG = 16'h0070;
+  localparam bit [15:0] REG_LEARN_STATUS = 16'h0074;
+  localparam bit [15:0] REG_INSTALL_COUNT = 16'h0078;
+  localparam bit [15:0] REG_DISCARD_COUNT = 16'h007C;
+  localparam bit [15:0] REG_TABLE_ADDR = 16'h0080;
+  localparam bit [15:0] REG_TABLE_DATA = 16'h0084;
+  localparam bit [15:0] REG_LEARN_MASK = 16'h00A0;
   localparam bit [15:0] REG_BUNCH_PATTERN = 16'h1000;
   localparam bit [15:0] REG_RATE = 16'h3000;
 
@@ -148,6 +162,7 @@ package eb_tb_pkg;
   localparam int WORD_CAL = 11;
   localparam int WORD_NOISE_CUT = 12;
   localparam int WORD_ZS_THR = 13;
+  localparam int WORD_BUNCH = 14;
   localparam int WORD_CH_STATUS = 15;
 
   localparam int WORD_LANE_STATUS = 0;
@@ -179,5 +194,6 @@ package eb_tb_pkg;
   `include "eb_tb_tests_status.svh"
   `include "eb_tb_tests_cover.svh"
   `include "eb_tb_tests_reset.svh"
+  `include "eb_tb_tests_bunch.svh"
 
 endpackage
