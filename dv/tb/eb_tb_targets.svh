@@ -6,6 +6,7 @@ class eb_target_pulse;
   int     amplitude;
   int     phase_steps;  // pulse maximum minus the sampling instant of the right crossing
   longint right;
+  longint slot;
   longint window_low;
   longint window_high;
   bit     good;
@@ -682,6 +683,7 @@ class eb_test_efficiency extends eb_target_test;
     p.population = pick < population_left[0] ? 0 : 1;
     population_left[p.population]--;
     p.channel = g;
+    p.slot = slot;
 
     if (saturated) p.amplitude = log_uniform(1.5 * saturation, 50.0 * saturation);
     else if (p.population == 0) p.amplitude = int'($urandom_range(10 * NOISE_SIGMA, saturation));
@@ -1078,11 +1080,233 @@ class eb_test_cycle_counts extends eb_target_test;
   endfunction
 endclass
 
+// PF-03 on a baseline that follows the bunch trains: learning on every channel, then the pulses
+// with the correction applied, and the same pulses an exact number of orbits later without it
+class eb_test_efficiency_bunch extends eb_test_efficiency;
+  int             learn_k                  = 3;
+  int             installs_read            = -1;
+  eb_target_pulse corrected_pass[  $];
+  eb_target_pulse replay        [240] [$];
+
+  function new(eb_env env);
+    super.new(env, "efficiency_bunch");
+    population_size = '{60000, 0};
+    population_name = '{
+        "PF-03 uniform 10 sigma to saturation, random phase, train baseline",
+        "unused"
+    };
+    void'($value$plusargs("PULSES_MAIN=%d", population_size[0]));
+    void'($value$plusargs("LEARN_K=%d", learn_k));
+    population_left = population_size;
+    knobs.orbit_length = 40;
+    env.fe.orbit_length = 40;
+  endfunction
+
+  // Pile-up of 16 counts at the end of a train (about 74 after the filter) and an undershoot
+  // of 3 in the gaps, scaled from 40 to 160 % by channel
+  function void train_baseline();
+    knobs.train_on = 1;
+    knobs.train_start = 3;
+    knobs.train_length = 10;
+    knobs.train_gap = 6;
+    knobs.train_peak = 16;
+    knobs.train_floor = -3;
+    env.fe.train_changed();
+  endfunction
+
+  task write_all_apply(bit apply);
+    eb_axil_txn t;
+    for (int g = 0; g < channels; g++)
+      t = env.axil.post_write(channel_address(g, WORD_BUNCH), 32'(apply));
+    while (!t.done) env.wait_cycles(1);
+  endtask
+
+  task boundary();
+    env.wait_front_end(0, 0);
+    env.wait_cycles(1);
+    check_stop();
+  endtask
+
+  // Every channel learned once with k orbits a gate. The last install ends 2^k * channels + 1
+  // orbits after the first gate starts, and learning stops in the gate that follows it.
+  task learn_every_channel();
+    bit [31:0] value;
+    env.wait_front_end(knobs.orbit_length / 2, 0);
+    for (int w = 0; w < 8; w++) env.write(REG_LEARN_MASK + 16'(4 * w), 32'hFFFF_FFFF);
+    env.write(REG_LEARN_CONFIG, 32'h1 | (32'(learn_k) << 8));
+    boundary();
+    repeat ((1 << learn_k) * channels + 1) boundary();
+    env.wait_front_end(knobs.orbit_length / 2, 0);
+    env.write(REG_LEARN_CONFIG, 32'(learn_k) << 8);
+    boundary();
+    env.wait_front_end(8, 0);
+    env.read(REG_INSTALL_COUNT, value);
+    if (env.sb.last_response == 0 && (env.sb.last_mask & 32'hFFFF_FFFF) == 32'hFFFF_FFFF)
+      installs_read = int'(value);
+    env.read(channel_address(0, WORD_BUNCH), value);
+    env.read(channel_address(channels - 1, WORD_BUNCH), value);
+    $display("%s: INSTALL_COUNT %0d after learning %0d channels with k = %0d", name, installs_read,
+             channels, learn_k);
+  endtask
+
+  function void replay_pulse(eb_target_pulse original, longint shift);
+    eb_target_pulse p = new;
+    longint         steps = longint'(env.fe.steps_per_crossing);
+    longint         peaking = longint'(40 * env.fe.steps_per_ns);
+    longint         t_max = (original.right + shift) * steps + longint'(original.phase_steps);
+    longint         start = t_max - peaking;
+    longint         start_slot = start / steps;
+    p.channel = original.channel;
+    p.population = original.population;
+    p.amplitude = original.amplitude;
+    p.phase_steps = original.phase_steps;
+    p.right = original.right + shift;
+    p.slot = original.slot + shift;
+    p.window_low = p.slot - 2;
+    p.window_high = p.slot + longint'(spacing) - 3;
+    env.fe.add_pulse(p.channel, start_slot, int'(start - start_slot * steps), p.amplitude);
+    pending[p.channel].push_back(p);
+  endfunction
+
+  task finish_pass();
+    int waited = 0;
+    while (pulses_pending() && waited < spacing + 40) begin
+      run_crossings(1);
+      waited++;
+    end
+  endtask
+
+  virtual task run();
+    longint first_slot;
+    longint shift;
+    bit     left;
+    if (!read_settings()) begin
+      fail($sformatf("identification settings not readable from %s", settings_file));
+      return;
+    end
+    apply_settings();
+    train_baseline();
+    start_observer();
+    env.reset(6);
+    program_globals();
+    env.write(REG_VETO, 32'(settings["veto"]));
+    env.write(REG_SAT_CODE, 32'(settings["sat_code"]));
+    env.write(REG_DECISION_TABLE, 32'(settings["decision_table"]));
+    program_channels();
+    write_all_apply(1);
+    commit();
+    synchronize();
+    wait_lock();
+    run_crossings(knobs.orbit_length + 4);
+    check_stop();
+    learn_every_channel();
+
+    // with the correction
+    knobs.accepts_on  = 1;
+    knobs.accept_mean = 400;
+    foreach (next_slot[g]) next_slot[g] = env.fe.seq + 8 + longint'($urandom_range(0, spacing - 1));
+    first_slot = env.fe.seq + 8;
+    while (population_left[0] + population_left[1] != 0) begin
+      schedule();
+      env.wait_cycles(15);
+      check_stop();
+    end
+    finish_pass();
+    foreach (scored[i]) begin
+      corrected_pass.push_back(scored[i]);
+      replay[scored[i].channel].push_back(scored[i]);
+    end
+    scored.delete();
+
+    // without it, the same pulses at the same crossing numbers
+    knobs.accepts_on = 0;
+    write_all_apply(0);
+    commit();
+    boundary();
+    run_crossings(4);
+    shift = (env.fe.seq + 8 - first_slot + knobs.orbit_length - 1) / knobs.orbit_length *
+        knobs.orbit_length;
+    knobs.accepts_on = 1;
+    do begin
+      left = 0;
+      for (int g = 0; g < channels; g++) begin
+        while (replay[g].size() != 0 && replay[g][0].slot + shift <= env.fe.seq + 4)
+        replay_pulse(replay[g].pop_front(), shift);
+        if (replay[g].size() != 0) left = 1;
+      end
+      env.wait_cycles(15);
+      check_stop();
+    end while (left);
+    finish_pass();
+    knobs.accepts_on = 0;
+
+    end_test();
+    evaluate();
+    report();
+  endtask
+
+  virtual function void evaluate();
+    int good[2] = '{0, 0};
+    int total[2] = '{0, 0};
+    int listed;
+    real efficiency;
+    foreach (corrected_pass[i]) begin
+      total[0]++;
+      good[0] += int'(corrected_pass[i].good);
+    end
+    foreach (scored[i]) begin
+      total[1]++;
+      good[1] += int'(scored[i].good);
+    end
+    $display(
+        "%s: %0d and %0d pulses scored, one every %0d crossings on each of %0d channels, orbit %0d crossings, k = %0d, %0d frames decoded, %0d identifications outside every pulse window",
+        name, total[0], total[1], spacing, channels, knobs.orbit_length, learn_k, frames_decoded,
+        stray_ids);
+    $display("%s: %s, correction applied: %s (%0d of %0d)", name, population_name[0], percent(
+             good[0], total[0]), good[0], total[0]);
+    $display("%s: %s, no correction: %s (%0d of %0d)", name, population_name[0], percent(
+             good[1], total[1]), good[1], total[1]);
+    foreach (corrected_pass[i]) begin
+      eb_target_pulse p = corrected_pass[i];
+      if (p.good) continue;
+      if (listed++ >= misses_listed) break;
+      $display(
+          "  miss channel %0d: amplitude %0d (%0.2f sigma), phase %0.2f ns, expected %0d, assigned %s",
+          p.channel, p.amplitude, amplitude_unit(p.amplitude),
+          real'(p.phase_steps) / env.fe.steps_per_ns, p.right, p.assigned);
+    end
+    efficiency = total[0] == 0 ? 0.0 : real'(good[0]) / real'(total[0]);
+    target_line("PF-03", $sformatf(
+                "%s of %0d pulses with the correction applied (%s without it)",
+                percent(
+                    good[0], total[0]
+                ),
+                total[0],
+                percent(
+                    good[1], total[1]
+                )
+                ), ">= 99.5 %", efficiency >= 0.995);
+    check_capture();
+    if (failure != "") return;
+    if (installs_read < channels)
+      failure = $sformatf("INSTALL_COUNT %0d after learning %0d channels", installs_read, channels);
+    else if (total[0] != population_size[0] || total[1] != total[0])
+      failure = $sformatf(
+          "%0d and %0d pulses scored of %0d", total[0], total[1], population_size[0]
+      );
+    else if (efficiency < 0.995)
+      failure = $sformatf(
+          "PF-03 with the correction %s is below the 99.5 %% target", percent(good[0], total[0])
+      );
+  endfunction
+endclass
+
 function automatic eb_test_base create_target_test(string name, eb_env env);
-  eb_test_latency      latency;
-  eb_test_throughput   throughput;
-  eb_test_efficiency   efficiency;
-  eb_test_cycle_counts cycle_counts;
+  eb_test_latency          latency;
+  eb_test_throughput       throughput;
+  eb_test_efficiency       efficiency;
+  eb_test_cycle_counts     cycle_counts;
+  eb_test_efficiency_bunch efficiency_bunch;
   case (name)
     "latency": begin
       latency = new(env);
@@ -1099,6 +1323,10 @@ function automatic eb_test_base create_target_test(string name, eb_env env);
     "cycle_counts": begin
       cycle_counts = new(env);
       return cycle_counts;
+    end
+    "efficiency_bunch": begin
+      efficiency_bunch = new(env);
+      return efficiency_bunch;
     end
     default: return null;
   endcase
