@@ -73,6 +73,8 @@ TOP_TESTS := smoke random reset reset_points flat_top sat_edges adjacent parity_
 TOP_TESTS += overflow_fill overflow_alternate overflow_ecr_wrap overflow_commit overflow_limit
 TOP_TESTS += rate_meter
 TOP_TESTS += reset_pulse
+TOP_TESTS += bunch_learn bunch_renumber bunch_length bunch_setup bunch_taint bunch_table_meet \
+  bunch_reset bunch_table_fill
 
 $(call sim_build, tb_small, tb, $(TB_FILES), -GNUM_SLICES=4)
 $(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)
@@ -90,6 +92,18 @@ $(BUILD)/test/crosscheck/result: dv/scripts/crosscheck.py dv/model/eb_model.c FO
 	@dv/scripts/run_check.sh --name crosscheck --dir $(@D) --pass-line -- \
 	  $(PYTHON) dv/scripts/crosscheck.py --build-dir $(BUILD)/crosscheck
 
+# the learned table of bunch_learn against the NumPy learning of dv/scripts/learn_crosscheck.py,
+# from the dump that the model writes where EB_LEARN_DUMP points
+LEARN_DUMP := $(BUILD)/test/learn_crosscheck/learn_dump.txt
+TESTS += learn_crosscheck
+$(BUILD)/test/learn_crosscheck/result: $(BUILD)/sim/tb_small/build.ok $(PULSE_TABLES) FORCE
+	@rm -f $(LEARN_DUMP)
+	@dv/scripts/run_check.sh --name learn_crosscheck --dir $(@D) --pass-line \
+	  --needs $(BUILD)/sim/tb_small/build.ok -- \
+	  sh -c 'EB_LEARN_DUMP=$(LEARN_DUMP) $(BUILD)/sim/tb_small/sim $(SIM_PLUSARGS) \
+	    +TEST=bunch_learn +SEED=1 +PULSES=$(BUILD)/pulses +LEARN_DUMP=$(LEARN_DUMP) && \
+	    $(PYTHON) dv/scripts/learn_crosscheck.py $(LEARN_DUMP)'
+
 # Target measurements. The pulse table has 40 steps per ns, so random phases are fine-grained.
 TARGET_PULSES := $(BUILD)/pulses/target
 TARGET_ARGS := +PULSES=$(TARGET_PULSES)
@@ -98,11 +112,12 @@ $(TARGET_PULSES)/pulse_info.txt: dv/scripts/pulses.py
 	@mkdir -p $(@D)
 	@$(PYTHON) dv/scripts/pulses.py --out $(@D) --steps-per-ns 40 --length-ns 500 --seed $(SIM_SEED) > /dev/null
 
-TARGET_TESTS := latency throughput efficiency_unsat efficiency_sat cycle_counts
+TARGET_TESTS := latency throughput efficiency_unsat efficiency_sat cycle_counts efficiency_bunch
 $(foreach test,$(TARGET_TESTS),$(call sim_test, $(test)_small, tb_small, +TEST=$(test) $(TARGET_ARGS), $(TARGET_PULSES)/pulse_info.txt))
 $(foreach test,$(TARGET_TESTS),$(call sim_test, $(test)_large, tb_large, +TEST=$(test) $(TARGET_ARGS), $(TARGET_PULSES)/pulse_info.txt))
 test.throughput_small.timeout := 900
 test.throughput_large.timeout := 900
+test.efficiency_bunch_large.timeout := 1800
 
 .PHONY: target-report
 target-report:
