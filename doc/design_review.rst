@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before any design work, against the requirements, by
 reviewers who had no part in it. A second review of the plan added cases 15 to
 18, and a review of the reworked overflow rule of the readout added cases 19 to
-30. Case R15 was added when the reset was given a register tree. Each row
+30. Case R15 was added when the reset was given a register tree, and a review of
+the bunch-position correction added cases R16 to R19. Each row
 gives the failing case, its severity, the fix that is now in the
 specification, and the test or run that covers it. Every test named here is in the suite.
 
@@ -134,6 +135,43 @@ specification, and the test or run that covers it. Every test named here is in t
        tree branch behind its port, so a port is closed from the first low
        cycle until its units leave reset.
      - ``reset_pulse``, ``reset_cycles``
+   * - R16
+     - A BCR realigns the crossing counter from 1000 to 0 while channel A
+       installs and the first gate orbit of channel B writes the accumulator.
+       A's table is installed with entries of two numberings, and B's sums mix
+       them as well.
+     - high
+     - A realignment abandons and discards the install and the gate, and clears
+       every installed bit.
+     - ``bunch_renumber``
+   * - R17
+     - With an orbit length of 3000 and ``k = 1``, a commit of length 3564 at
+       the boundary that opens the install orbit installs entries 3000 to 3563
+       that were never written. A commit at the boundary that closes it clears
+       the installed bit two crossings before the install sets it again.
+     - high
+     - An orbit-length commit at any boundary from the gate's start to the end
+       of its install orbit discards the gate, and a clear wins over an install
+       finishing at the same boundary.
+     - ``bunch_length``
+   * - R18
+     - A gain scan doubles the learning channel's coefficients half way through
+       a gate of 256 orbits, and the installed mean fits neither gain. A
+       coarse-delay scan leaves a table applied one bunch off at every train
+       edge.
+     - high
+     - ``k`` is latched at the gate's start. A commit that changes the
+       channel's coefficients, drop count, coarse delay or pedestal set-up
+       discards its gate and clears its installed bit.
+     - ``bunch_setup``
+   * - R19
+     - The test-pulse sequencer fires at crossing X in every orbit of a gate,
+       so the pulse response is learned as baseline and subtracted from every
+       test pulse and from physics at X. Playback does the same.
+     - medium
+     - A test-pulse crossing or playback on the slice during the gate discards
+       it.
+     - ``bunch_taint``
    * - 15
      - With the run FIFO full, an accept enters the queue behind the newest run
        and the next overflow extends that run, so one event is duplicated and

@@ -72,6 +72,18 @@ Requirement identifiers
      - shadow registers, commit at the orbit boundary, hold-off
    * - FN-RS-01
      - reset behaviour at every port, access in the first cycle after reset
+   * - FN-BC-01
+     - bunch-position correction: table entry subtracted from the filter sum
+       while the apply and installed bits are set, installed bit rules
+   * - FN-BC-02
+     - learning: mask order and wrap, gates of ``2^k`` orbits, rounded mean,
+       install orbit, ``LEARN_STATUS`` and ``INSTALL_COUNT``
+   * - FN-BC-03
+     - discards: restarted crossing numbers, setup changes, tainted samples,
+       enable and mask, ``DISCARD_COUNT``, ``STICKY.learn_discard`` and ``irq``
+   * - FN-BC-04
+     - software access of the table: address, increment and wrap, byte strobes,
+       SLVERR, 32-cycle response, install command, writes meeting on one word
    * - PF-01
      - latency: ET no later than 8 crossings after its peak sample's input word
    * - PF-02
@@ -318,6 +330,54 @@ Test cases
      - measured cycles of AXI4-Lite accesses, of the hold-off, and of empty and
        full events at 100 % TREADY
      - FN-RG-01, FN-RO-01
+   * - ``bunch_learn``
+     - learning over channels with gaps in the mask and a wrap past the last
+       channel (``k = 1``), apply set before the first install, the train
+       baseline on, one channel clamped at 4095 and one at -4096, a table
+       read-back, then pulses and accepts on the corrected channels and a stop
+       in mid-gate; ``LEARN_STATUS``, the counters and ``BUNCH`` read every
+       orbit
+     - FN-BC-01, FN-BC-02
+   * - ``bunch_renumber``
+     - a BCR restarts the crossing numbers while one channel installs and the
+       next collects its first orbit, and another in the second orbit of a
+       gate; three discards, installed bits cleared, then a whole round,
+       ``STICKY.learn_discard`` with its interrupt, its clear and the counter
+       clear (design review R16)
+     - FN-BC-03, FN-TM-01
+   * - ``bunch_length``
+     - orbit-length commits (40 to 56 to 44 crossings, the front end following)
+       at the boundary that opens an install orbit and at the one that closes
+       it, then the table read at the longer length (R17)
+     - FN-BC-01, FN-BC-03
+   * - ``bunch_setup``
+     - a coarse delay committed on an installed channel, a commit of the values
+       in force, coefficients doubled in mid-gate of ``k = 2``, ``k`` changed
+       in mid-gate, a pedestal load and a pedestal set-up in later gates (R18)
+     - FN-BC-01, FN-BC-03
+   * - ``bunch_taint``
+     - three test pulses in consecutive gates and playback committed in
+       mid-gate, ``STICKY.learn_discard`` and ``irq`` (R19)
+     - FN-BC-03, FN-TM-03
+   * - ``bunch_table_meet``
+     - software fills the other two channels of a table word while its first
+       channel installs in every orbit, and writes the installing entry itself
+       from two crossings before its crossing number to nine after, each read
+       back three crossings later
+     - FN-BC-04
+   * - ``bunch_reset``
+     - reset in an install orbit, then the registers, the table as the reset
+       left it, and learning again
+     - FN-BC-02, FN-RS-01
+   * - ``bunch_table_fill``
+     - software fill of every crossing number of a channel with auto-increment,
+       byte strobes, the install command and a commit, read-back, frames with
+       the correction, reads in a commit hold-off, the wrap from 4095 to 0 and
+       SLVERR for a channel that the build lacks
+     - FN-BC-01, FN-BC-04
+   * - ``efficiency_bunch``
+     - the efficiency target on a train baseline (see below)
+     - PF-03, FN-BC-01, FN-BC-02
    * - ``top_smoke`` (own testbench)
      - reset values at every port, a few accesses, lock and one pulse and event
      - FN-RS-01, FN-FM-01
@@ -325,11 +385,27 @@ Test cases
      - the model's filter against ``scipy.signal.lfilter`` and its CRC against
        ``binascii.crc_hqx``
      - FN-FI-01, FN-FM-01
+   * - ``learn_crosscheck`` (script)
+     - ``bunch_learn`` on the small build with the model's dump of the learned
+       table, which ``dv/scripts/learn_crosscheck.py`` recomputes with NumPy
+     - FN-BC-02
 
 The skew sweep with the collision assertion (R4) and the bunch-pattern cases
 (R3) run in the ``align`` and ``timing`` unit tests, and the top-level tests
 draw random skews. Arm and trigger in one write and the accept and test-pulse
 triggers of the spy are tested in the ``spy`` unit test only.
+
+The bunch tests turn on a baseline in the ADC model that follows the crossing
+number of the front end, so it repeats every orbit and moves with a realigning
+BCR or a new orbit length. Trains of 10 crossings start at crossing 3 with gaps
+of 6. Along a train the level rises by 5/16 of its distance to 30 counts every
+crossing, and in a gap it falls by 4/16 of its distance to -4 counts. Every
+orbit starts from -4 counts, as after an abort gap, and each channel scales the
+pattern by its own factor from 40 to 160 %. The baseline is off in every other
+test. The testbench also checks the response of every ``TABLE_DATA`` access,
+which must come at most 32 cycles after its handshake. A bunch test fails when
+the model checked none of the register bits that it reads, or when the installs,
+discards or frames that it was written for did not happen.
 
 On every edge of every top-level test the testbench checks the ports against
 the reset timing of the interface. AWREADY, WREADY, ARREADY, BVALID, RVALID and
@@ -539,6 +615,13 @@ Efficiency
   random phase is printed as well.
 * Misses are printed as a list with amplitude, phase, expected and assigned
   crossing.
+* With a train baseline (``efficiency_bunch``): the PF-03 population of 60,000
+  pulses on a train baseline of 16 counts at most, undershoot 3, in orbits of
+  40 crossings. Every channel is first learned with ``k = 3`` and installed,
+  and learning stops. The pulses run with the correction applied and the
+  figure is held to 99.5 %. The same pulses then run again without it, a whole
+  number of orbits later so that each meets the same baseline, and that figure
+  is printed beside the first.
 
 Throughput
 ~~~~~~~~~~
