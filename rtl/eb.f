@@ -34,4 +34,5 @@ rtl/eb_event_pack.v
 rtl/eb_event_out.v
 rtl/eb_readout.v
 rtl/eb_reset_tree.v
+rtl/eb_bunch_learn.v
 rtl/eb_top.v
