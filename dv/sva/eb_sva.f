@@ -9,6 +9,7 @@ dv/sva/eb_regs_checker.sv
 dv/sva/eb_frame_checker.sv
 dv/sva/eb_readout_checker.sv
 dv/sva/eb_spy_checker.sv
+dv/sva/eb_bunch_learn_checker.sv
 dv/sva/eb_decide_checker.sv
 dv/sva/eb_invariants_checker.sv
 dv/sva/eb_readout_order_checker.sv
