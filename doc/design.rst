@@ -281,6 +281,65 @@ The engine marks the start of an install orbit with ``install_start``, and the
 slice arms a pending install that its next boundary point turns into the
 installed bit unless a clear wins.
 
+A slice picks the learning channel by comparing ``learn_valid``,
+``learn_slice`` and ``learn_channel`` with the channel at offset 60, in the
+cycle in which that channel's filter output is there, and registers its sample
+for offset 61. This leaves a problem at the boundary. The first sample of a new
+gate in phase 0 to 2 is picked at offsets 60 to 62 of channel 0, before the
+decision, and the last sample of the old orbit in phase 14 arrives at the
+engine only at offset 61, so a taint in it can still end the gate. The engine
+therefore moves the learning channel in two steps. At offset 60 it names the
+next channel unless the gate is sure to go on (its channel is below 12, so its
+last sample is in, and nothing else ends it). From offset 63 it names the
+channel that the decision chose. A new channel in phase 0 to 2 is then picked
+by the first step. An old channel that goes on is either kept by the first
+step or is in phase 12 or later, which the second step reaches in time. The engine takes a sample only when its phase is
+that of the gate as decided, so a sample picked in vain is dropped.
+
+As an example, take a gate of channel 14 in its first of two orbits, with the
+mask holding channels 14 and 15. At offset 60 of channel 0 of the boundary the
+engine names channel 15, because channel 14's last sample has not arrived. If
+that sample is clean, the decision keeps channel 14 from offset 63, in time for
+its sample of the new orbit at offset 74. If it is tainted, channel 15's first
+sample, picked at offset 60, is already on its way.
+
+.. list-table:: Engine timing for a boundary at crossing ``B`` (cycles after ``T0(B)``)
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 41
+     - snapshot of ``LEARN_CONFIG`` and ``LEARN_MASK`` (``tag_41``)
+   * - 47
+     - snapshot copied for the decision, next-channel search starts
+   * - 50
+     - search result and mask bit of the collecting channel ready
+   * - 60
+     - first step of the learning channel
+   * - 62
+     - decision (``tag_62``), counted discards and installs
+   * - 63
+     - learning channel, status and ``learn_discard`` show the decision
+   * - 64
+     - ``INSTALL_COUNT`` and ``DISCARD_COUNT`` show the decision
+   * - 70
+     - ``install_start`` and the installing channel
+   * - ``15x + 76``
+     - accumulator read of crossing ``B + x`` (phase 14 at ``tag_62``)
+   * - ``15x + 79``
+     - accumulator write of crossing ``B + x``
+   * - ``15x + 80``
+     - install write of crossing ``B + x``
+
+The snapshot is copied one crossing before the decision, so a boundary one
+crossing later (a BCR realignment) can take its own snapshot while this one is
+still to be decided. ``install_start`` waits until offset 70 so that the last
+install write of the previous install orbit, at offset 65, still goes to the
+channel named before. A boundary one crossing after ``B`` passes the slices'
+boundary point before offset 70, and it always restarts the crossing numbers,
+which discards the install. The engine then sends neither ``install_start``
+nor the install writes of that orbit.
+
 Interfaces
 ~~~~~~~~~~
 
@@ -453,6 +512,18 @@ The number after a signal group is its offset.
      - ``s_axil_*``, status, ``tower_et`` of every slice with ``tag_79``
      - configuration bus, shadow globals, ``commit_request``, command pulses,
        bunch-pattern request port, ``irq``
+   * - ``eb_bunch_learn``
+     - ``tag_41``, ``tag_62``, live ``learn_enable``, ``learn_k[3:0]``,
+       ``learn_mask``, ``clear_counters``; 61: ``learn_strobe``,
+       ``learn_s[12:0]``, ``learn_taint``; ``gate_changed``,
+       ``install_changed``
+     - ``learn_valid``, ``learn_slice[3:0]``, ``learn_channel[3:0]``,
+       ``install_start``, ``install_slice[3:0]``, ``install_channel[3:0]``;
+       80: ``install_write``, ``install_crossing[11:0]``,
+       ``install_value[12:0]``; status (``learn_collecting``,
+       ``learn_installing``, ``learn_status_channel[7:0]``,
+       ``learn_status_orbit[11:0]``, ``install_count[31:0]``,
+       ``discard_count[31:0]``, ``learn_discard``)
    * - ``eb_reset_tree``
      - ``rst_n``
      - ``slice_rst_n``, nine bits per slice, ``unit_rst_n``, one bit per
