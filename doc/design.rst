@@ -381,15 +381,19 @@ Interfaces
      - one-cycle answer of the addressed slice (read data or write
        acknowledgement), zero elsewhere, ORed and registered in ``eb_top``
 
+``eb_top`` registers the table request once on its way to the slices. The
+registers of the request and of the answer hang on the branch of ``eb_regs``.
+
 Reset
 -----
 
 ``rst_n`` drives nothing but ``eb_reset_tree``, which has one branch for every
 slice and one each for ``eb_timing``, ``eb_tag_chain``, ``eb_sum``,
-``eb_frame``, ``eb_readout`` and ``eb_regs``. The read data register of the
-configuration bus in ``eb_top`` hangs on the branch of ``eb_regs``. A branch
-has two register stages: stage 1 samples ``rst_n``, stage 2 samples stage 1 and
-is the synchronous reset of its unit, which gets it on its own ``rst_n`` port.
+``eb_frame``, ``eb_readout``, ``eb_regs`` and ``eb_bunch_learn``. The read
+data register of the configuration bus in ``eb_top`` hangs on the branch of
+``eb_regs``. A branch has two register stages: stage 1 samples ``rst_n``,
+stage 2 samples stage 1 and is the synchronous reset of its unit, which gets
+it on its own ``rst_n`` port.
 With ``rst_n`` low in cycle ``t`` the units are reset by the edge that ends
 cycle ``t + 2``. Every branch has the same depth, so all units enter and leave
 reset in the same cycle, and the bunch-pattern and accept ports between units

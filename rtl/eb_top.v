@@ -2,7 +2,9 @@
 // and the tag chain carries it past every stage. The slices run in lockstep
 // and hand their sample words to the readout and their results to the sums,
 // the framing, the readout and the rate meters. The register block reaches
-// the slices over one configuration bus, whose read data is ORed here.
+// the slices over one configuration bus, whose read data is ORed here. The
+// learning engine of the bunch-position correction takes the learning
+// samples of the slices, ORed here too, and sends its install writes to all.
 // rst_n drives only the reset tree, and the transfer ports stay closed while
 // the reset passes through it.
 `include "eb_defs.vh"
@@ -53,7 +55,11 @@ module eb_top #(
   localparam OFF_ALIGN_READ = `EB_ALIGN_READ;
   localparam OFF_ALIGN_OUT = `EB_OFF_ALIGN_OUT;
   localparam OFF_PED_OUT = `EB_OFF_PED_OUT;
+  localparam OFF_LEARN_SNAPSHOT = `EB_OFF_LEARN_SNAPSHOT;
+  localparam OFF_BUNCH_BOUNDARY = `EB_OFF_BUNCH_BOUNDARY;
+  localparam OFF_BUNCH_READ = `EB_OFF_BUNCH_READ;
   localparam OFF_FIR_OUT = `EB_OFF_FIR_OUT;
+  localparam OFF_LEARN = `EB_OFF_LEARN;
   localparam OFF_ID_IN = `EB_OFF_ID_IN;
   localparam OFF_DECIDE_OUT = `EB_OFF_DECIDE_OUT;
   localparam OFF_RESULT_OUT = `EB_OFF_RESULT_OUT;
@@ -66,7 +72,8 @@ module eb_top #(
   localparam UNIT_FRAME = 3;
   localparam UNIT_READOUT = 4;
   localparam UNIT_REGS = 5;
-  localparam UNITS = 6;
+  localparam UNIT_LEARN = 6;
+  localparam UNITS = 7;
 
   wire [NUM_SLICES*`EB_SLICE_RESETS-1:0] slice_rst_n;
   wire [UNITS-1:0] unit_rst_n;
@@ -120,7 +127,11 @@ module eb_top #(
   wire [TAG_W-1:0] tag_20 = tag_taps[OFF_ALIGN_READ*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_22 = tag_taps[OFF_ALIGN_OUT*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_24 = tag_taps[OFF_PED_OUT*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_41 = tag_taps[OFF_LEARN_SNAPSHOT*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_50 = tag_taps[OFF_BUNCH_BOUNDARY*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_52 = tag_taps[OFF_BUNCH_READ*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_60 = tag_taps[OFF_FIR_OUT*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_62 = tag_taps[OFF_LEARN*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_76 = tag_taps[OFF_ID_IN*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_78 = tag_taps[OFF_DECIDE_OUT*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_79 = tag_taps[OFF_RESULT_OUT*TAG_W+:TAG_W];
@@ -230,6 +241,47 @@ module eb_top #(
   wire [NUM_SLICES*`EB_CHANNELS_PER_SLICE/4*`EB_JET_W-1:0] jet_element;
   wire [`EB_TOTAL_W-1:0] crossing_total;
 
+  // bunch-position correction: learning registers and status
+  wire learn_enable;
+  wire [`EB_LEARN_K_W-1:0] learn_k;
+  wire [NUM_SLICES*`EB_CHANNELS_PER_SLICE-1:0] learn_mask;
+  wire learn_collecting;
+  wire learn_installing;
+  wire [`EB_CHANNEL_G_W-1:0] learn_status_channel;
+  wire [11:0] learn_status_orbit;
+  wire [31:0] install_count;
+  wire [31:0] discard_count;
+  wire learn_discard;
+
+  // engine to the slices
+  wire learn_valid;
+  wire [3:0] learn_slice;
+  wire [3:0] learn_channel;
+  wire install_start;
+  wire [3:0] install_slice;
+  wire [3:0] install_channel;
+  wire install_write;
+  wire [`EB_CROSSING_W-1:0] install_crossing;
+  wire [`EB_CORR_W-1:0] install_value;
+
+  // slices to the engine, slice 0 in the low bits
+  wire [NUM_SLICES-1:0] slice_learn_strobe;
+  wire [NUM_SLICES*`EB_CORR_W-1:0] slice_learn_s;
+  wire [NUM_SLICES-1:0] slice_learn_taint;
+  wire [NUM_SLICES-1:0] slice_gate_changed;
+  wire [NUM_SLICES-1:0] slice_install_changed;
+
+  // table port of the register block
+  wire table_req;
+  wire table_write;
+  wire [3:0] table_slice;
+  wire [3:0] table_channel;
+  wire [`EB_CROSSING_W-1:0] table_crossing;
+  wire [`EB_CORR_W-1:0] table_wdata;
+  wire [`EB_CORR_W-1:0] table_wmask;
+  wire [NUM_SLICES-1:0] slice_table_ack;
+  wire [NUM_SLICES*`EB_CORR_W-1:0] slice_table_rdata;
+
   eb_timing u_timing (
       .clk                (clk),
       .rst_n              (unit_rst_n[UNIT_TIMING]),
@@ -290,6 +342,33 @@ module eb_top #(
       .tag_taps(tag_taps)
   );
 
+  // Table requests reach every slice through one register stage, on the
+  // branch of the register block like the rest of its table port.
+  reg table_req_reg;
+  reg table_write_reg;
+  reg [3:0] table_slice_reg;
+  reg [3:0] table_channel_reg;
+  reg [`EB_CROSSING_W-1:0] table_crossing_reg;
+  reg [`EB_CORR_W-1:0] table_wdata_reg;
+  reg [`EB_CORR_W-1:0] table_wmask_reg;
+
+  always @(posedge clk) begin
+    if (!unit_rst_n[UNIT_REGS]) begin
+      table_req_reg <= 1'b0;
+    end else begin
+      table_req_reg <= table_req;
+    end
+  end
+
+  always @(posedge clk) begin
+    table_write_reg <= table_write;
+    table_slice_reg <= table_slice;
+    table_channel_reg <= table_channel;
+    table_crossing_reg <= table_crossing;
+    table_wdata_reg <= table_wdata;
+    table_wmask_reg <= table_wmask;
+  end
+
   genvar s;
   generate
     for (s = 0; s < NUM_SLICES; s = s + 1) begin : gen_slice
@@ -303,6 +382,8 @@ module eb_top #(
           .tag_20           (tag_20),
           .tag_22           (tag_22),
           .tag_24           (tag_24),
+          .tag_50           (tag_50),
+          .tag_52           (tag_52),
           .tag_60           (tag_60),
           .tag_76           (tag_76),
           .tag_78           (tag_78),
@@ -329,6 +410,29 @@ module eb_top #(
           .cfg_wdata        (cfg_wdata),
           .cfg_wstrb        (cfg_wstrb),
           .cfg_rdata        (slice_rdata[s*32+:32]),
+          .learn_valid      (learn_valid),
+          .learn_slice      (learn_slice),
+          .learn_channel    (learn_channel),
+          .install_start    (install_start),
+          .install_slice    (install_slice),
+          .install_channel  (install_channel),
+          .install_write    (install_write),
+          .install_crossing (install_crossing),
+          .install_value    (install_value),
+          .table_req        (table_req_reg),
+          .table_write      (table_write_reg),
+          .table_slice      (table_slice_reg),
+          .table_channel    (table_channel_reg),
+          .table_crossing   (table_crossing_reg),
+          .table_wdata      (table_wdata_reg),
+          .table_wmask      (table_wmask_reg),
+          .learn_strobe     (slice_learn_strobe[s]),
+          .learn_s          (slice_learn_s[s*`EB_CORR_W+:`EB_CORR_W]),
+          .learn_taint      (slice_learn_taint[s]),
+          .gate_changed     (slice_gate_changed[s]),
+          .install_changed  (slice_install_changed[s]),
+          .table_ack        (slice_table_ack[s]),
+          .table_rdata      (slice_table_rdata[s*`EB_CORR_W+:`EB_CORR_W]),
           .sample_word      (sample_word[s*`EB_LANE_W+:`EB_LANE_W]),
           .result_word      (result_word[s*`EB_LANE_W+:`EB_LANE_W]),
           .tower_et         (tower_et[s*`EB_ET_W+:`EB_ET_W]),
@@ -358,6 +462,83 @@ module eb_top #(
       cfg_rdata_reg <= slice_rdata_any;
     end
   end
+
+  // Learning samples and setup reports of the slices are zero except in the
+  // one slice concerned, so they are ORed. The engine registers them.
+  reg learn_strobe_any;
+  reg [`EB_CORR_W-1:0] learn_s_any;
+  reg learn_taint_any;
+  reg gate_changed_any;
+  reg install_changed_any;
+  reg table_ack_any;
+  reg [`EB_CORR_W-1:0] table_rdata_any;
+
+  always @(*) begin
+    learn_strobe_any = 1'b0;
+    learn_s_any = {`EB_CORR_W{1'b0}};
+    learn_taint_any = 1'b0;
+    gate_changed_any = 1'b0;
+    install_changed_any = 1'b0;
+    table_ack_any = 1'b0;
+    table_rdata_any = {`EB_CORR_W{1'b0}};
+    for (slice = 0; slice < NUM_SLICES; slice = slice + 1) begin
+      learn_strobe_any = learn_strobe_any | slice_learn_strobe[slice];
+      learn_s_any = learn_s_any | slice_learn_s[slice*`EB_CORR_W+:`EB_CORR_W];
+      learn_taint_any = learn_taint_any | slice_learn_taint[slice];
+      gate_changed_any = gate_changed_any | slice_gate_changed[slice];
+      install_changed_any = install_changed_any | slice_install_changed[slice];
+      table_ack_any = table_ack_any | slice_table_ack[slice];
+      table_rdata_any = table_rdata_any | slice_table_rdata[slice*`EB_CORR_W+:`EB_CORR_W];
+    end
+  end
+
+  // table answer, registered on the way back to the register block
+  reg table_ack_reg;
+  reg [`EB_CORR_W-1:0] table_rdata_reg;
+
+  always @(posedge clk) begin
+    if (!unit_rst_n[UNIT_REGS]) begin
+      table_ack_reg   <= 1'b0;
+      table_rdata_reg <= {`EB_CORR_W{1'b0}};
+    end else begin
+      table_ack_reg   <= table_ack_any;
+      table_rdata_reg <= table_rdata_any;
+    end
+  end
+
+  eb_bunch_learn #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_bunch_learn (
+      .clk                 (clk),
+      .rst_n               (unit_rst_n[UNIT_LEARN]),
+      .tag_41              (tag_41),
+      .tag_62              (tag_62),
+      .learn_enable        (learn_enable),
+      .learn_k             (learn_k),
+      .learn_mask          (learn_mask),
+      .clear_counters      (clear_counters),
+      .learn_strobe        (learn_strobe_any),
+      .learn_s             (learn_s_any),
+      .learn_taint         (learn_taint_any),
+      .gate_changed        (gate_changed_any),
+      .install_changed     (install_changed_any),
+      .learn_valid         (learn_valid),
+      .learn_slice         (learn_slice),
+      .learn_channel       (learn_channel),
+      .install_start       (install_start),
+      .install_slice       (install_slice),
+      .install_channel     (install_channel),
+      .install_write       (install_write),
+      .install_crossing    (install_crossing),
+      .install_value       (install_value),
+      .learn_collecting    (learn_collecting),
+      .learn_installing    (learn_installing),
+      .learn_status_channel(learn_status_channel),
+      .learn_status_orbit  (learn_status_orbit),
+      .install_count       (install_count),
+      .discard_count       (discard_count),
+      .learn_discard       (learn_discard)
+  );
 
   eb_sum #(
       .NUM_SLICES(NUM_SLICES)
@@ -424,87 +605,106 @@ module eb_top #(
   eb_regs #(
       .NUM_SLICES(NUM_SLICES)
   ) u_regs (
-      .clk              (clk),
-      .rst_n            (unit_rst_n[UNIT_REGS]),
-      .s_axil_awaddr    (s_axil_awaddr),
-      .s_axil_awvalid   (awvalid_open),
-      .s_axil_awready   (regs_awready),
-      .s_axil_wdata     (s_axil_wdata),
-      .s_axil_wstrb     (s_axil_wstrb),
-      .s_axil_wvalid    (wvalid_open),
-      .s_axil_wready    (regs_wready),
-      .s_axil_bresp     (s_axil_bresp),
-      .s_axil_bvalid    (regs_bvalid),
-      .s_axil_bready    (bready_open),
-      .s_axil_araddr    (s_axil_araddr),
-      .s_axil_arvalid   (arvalid_open),
-      .s_axil_arready   (regs_arready),
-      .s_axil_rdata     (s_axil_rdata),
-      .s_axil_rresp     (s_axil_rresp),
-      .s_axil_rvalid    (regs_rvalid),
-      .s_axil_rready    (rready_open),
-      .cfg_write        (cfg_write),
-      .cfg_read         (cfg_read),
-      .cfg_addr         (cfg_addr),
-      .cfg_wdata        (cfg_wdata),
-      .cfg_wstrb        (cfg_wstrb),
-      .cfg_rdata        (cfg_rdata_reg),
-      .orbit_length     (orbit_length),
-      .veto             (veto),
-      .sat_code         (sat_code),
-      .decision_table   (decision_table),
-      .ro_window        (ro_window),
-      .ro_pre           (ro_pre),
-      .ro_latency       (ro_latency),
-      .ro_zs            (ro_zs),
-      .busy_level       (busy_level),
-      .busy_queue       (busy_queue),
-      .tp_crossing      (tp_crossing),
-      .tp_delay         (tp_delay),
-      .tp_count         (tp_count),
-      .tp_spacing       (tp_spacing),
-      .rate_threshold   (rate_threshold),
-      .rate_gate        (rate_gate),
-      .spy_source       (spy_source),
-      .spy_on_accept    (spy_on_accept),
-      .spy_on_test_pulse(spy_on_test_pulse),
-      .spy_post         (spy_post),
-      .playback_enable  (playback_enable),
-      .playback_length  (playback_length),
-      .commit_request   (commit_request),
-      .tp_command       (tp_command),
-      .spy_trigger      (spy_trigger),
-      .spy_arm          (spy_arm),
-      .clear_flags      (clear_flags),
-      .clear_counters   (clear_counters),
-      .bp_req_valid     (bp_req_valid),
-      .bp_req_ready     (bp_req_ready),
-      .bp_req_write     (bp_req_write),
-      .bp_req_addr      (bp_req_addr),
-      .bp_req_wdata     (bp_req_wdata),
-      .bp_req_wstrb     (bp_req_wstrb),
-      .bp_rsp_valid     (bp_rsp_valid),
-      .bp_rsp_rdata     (bp_rsp_rdata),
-      .synchronized     (timing_synchronized),
-      .busy             (busy),
-      .all_lanes_locked (all_lanes_locked),
-      .commit_pending   (commit_pending),
-      .commit_holdoff   (commit_holdoff),
-      .pattern_busy     (pattern_busy),
-      .phase_error      (phase_error),
-      .crossing_error   (crossing_error),
-      .overflow         (overflow),
-      .accept_lost      (accept_lost),
-      .data_lost        (data_lost),
-      .event_sent       (event_sent),
-      .any_lane_error   (any_lane_error),
-      .any_channel_error(any_channel_error),
-      .orbit_count      (orbit_count),
-      .event_number     (event_number),
-      .ecr_count        (ecr_count),
-      .tower_et         (tower_et),
-      .tag_79           (tag_79),
-      .irq              (irq)
+      .clk                 (clk),
+      .rst_n               (unit_rst_n[UNIT_REGS]),
+      .s_axil_awaddr       (s_axil_awaddr),
+      .s_axil_awvalid      (awvalid_open),
+      .s_axil_awready      (regs_awready),
+      .s_axil_wdata        (s_axil_wdata),
+      .s_axil_wstrb        (s_axil_wstrb),
+      .s_axil_wvalid       (wvalid_open),
+      .s_axil_wready       (regs_wready),
+      .s_axil_bresp        (s_axil_bresp),
+      .s_axil_bvalid       (regs_bvalid),
+      .s_axil_bready       (bready_open),
+      .s_axil_araddr       (s_axil_araddr),
+      .s_axil_arvalid      (arvalid_open),
+      .s_axil_arready      (regs_arready),
+      .s_axil_rdata        (s_axil_rdata),
+      .s_axil_rresp        (s_axil_rresp),
+      .s_axil_rvalid       (regs_rvalid),
+      .s_axil_rready       (rready_open),
+      .cfg_write           (cfg_write),
+      .cfg_read            (cfg_read),
+      .cfg_addr            (cfg_addr),
+      .cfg_wdata           (cfg_wdata),
+      .cfg_wstrb           (cfg_wstrb),
+      .cfg_rdata           (cfg_rdata_reg),
+      .orbit_length        (orbit_length),
+      .veto                (veto),
+      .sat_code            (sat_code),
+      .decision_table      (decision_table),
+      .ro_window           (ro_window),
+      .ro_pre              (ro_pre),
+      .ro_latency          (ro_latency),
+      .ro_zs               (ro_zs),
+      .busy_level          (busy_level),
+      .busy_queue          (busy_queue),
+      .tp_crossing         (tp_crossing),
+      .tp_delay            (tp_delay),
+      .tp_count            (tp_count),
+      .tp_spacing          (tp_spacing),
+      .rate_threshold      (rate_threshold),
+      .rate_gate           (rate_gate),
+      .spy_source          (spy_source),
+      .spy_on_accept       (spy_on_accept),
+      .spy_on_test_pulse   (spy_on_test_pulse),
+      .spy_post            (spy_post),
+      .playback_enable     (playback_enable),
+      .playback_length     (playback_length),
+      .commit_request      (commit_request),
+      .tp_command          (tp_command),
+      .spy_trigger         (spy_trigger),
+      .spy_arm             (spy_arm),
+      .clear_flags         (clear_flags),
+      .clear_counters      (clear_counters),
+      .bp_req_valid        (bp_req_valid),
+      .bp_req_ready        (bp_req_ready),
+      .bp_req_write        (bp_req_write),
+      .bp_req_addr         (bp_req_addr),
+      .bp_req_wdata        (bp_req_wdata),
+      .bp_req_wstrb        (bp_req_wstrb),
+      .bp_rsp_valid        (bp_rsp_valid),
+      .bp_rsp_rdata        (bp_rsp_rdata),
+      .synchronized        (timing_synchronized),
+      .busy                (busy),
+      .all_lanes_locked    (all_lanes_locked),
+      .commit_pending      (commit_pending),
+      .commit_holdoff      (commit_holdoff),
+      .pattern_busy        (pattern_busy),
+      .phase_error         (phase_error),
+      .crossing_error      (crossing_error),
+      .overflow            (overflow),
+      .accept_lost         (accept_lost),
+      .data_lost           (data_lost),
+      .event_sent          (event_sent),
+      .any_lane_error      (any_lane_error),
+      .any_channel_error   (any_channel_error),
+      .orbit_count         (orbit_count),
+      .event_number        (event_number),
+      .ecr_count           (ecr_count),
+      .tower_et            (tower_et),
+      .tag_79              (tag_79),
+      .learn_enable        (learn_enable),
+      .learn_k             (learn_k),
+      .learn_mask          (learn_mask),
+      .table_req           (table_req),
+      .table_write         (table_write),
+      .table_slice         (table_slice),
+      .table_channel       (table_channel),
+      .table_crossing      (table_crossing),
+      .table_wdata         (table_wdata),
+      .table_wmask         (table_wmask),
+      .table_ack           (table_ack_reg),
+      .table_rdata         (table_rdata_reg),
+      .learn_collecting    (learn_collecting),
+      .learn_installing    (learn_installing),
+      .learn_status_channel(learn_status_channel),
+      .learn_status_orbit  (learn_status_orbit),
+      .install_count       (install_count),
+      .discard_count       (discard_count),
+      .learn_discard       (learn_discard),
+      .irq                 (irq)
   );
 
 endmodule
