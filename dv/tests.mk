@@ -50,9 +50,9 @@ $(call unit_test, align, eb_align_tb, +incdir+rtl dv/unit/align/eb_align_tb.f)
 $(call unit_test, frame_large, eb_frame_tb, dv/unit/frame/eb_frame_tb.f)
 $(call sim_build, frame_small, eb_frame_tb, dv/unit/frame/eb_frame_tb.f, -GNUM_SLICES=4)
 $(call sim_test, frame_small, frame_small)
-$(call unit_test, bunch_learn, eb_bunch_learn_tb, +incdir+rtl dv/unit/bunch_learn/eb_bunch_learn_tb.f)
-$(call sim_build, bunch_learn_small, eb_bunch_learn_tb, +incdir+rtl dv/unit/bunch_learn/eb_bunch_learn_tb.f, -GNUM_SLICES=4)
-$(call sim_test, bunch_learn_small, bunch_learn_small)
+$(call unit_test, learn_engine, eb_bunch_learn_tb, +incdir+rtl dv/unit/bunch_learn/eb_bunch_learn_tb.f)
+$(call sim_build, learn_engine_small, eb_bunch_learn_tb, +incdir+rtl dv/unit/bunch_learn/eb_bunch_learn_tb.f, -GNUM_SLICES=4)
+$(call sim_test, learn_engine_small, learn_engine_small)
 
 # top level
 $(call unit_test, top_smoke_large, eb_top_smoke_tb, dv/unit/top_smoke/eb_top_smoke_tb.f)
