@@ -22,6 +22,7 @@ rtl/eb_decide.v
 rtl/eb_cal.v
 rtl/eb_playback.v
 rtl/eb_spy.v
+rtl/eb_bunch_ped.v
 rtl/eb_slice.v
 rtl/eb_sum.v
 rtl/eb_frame_lane.v
