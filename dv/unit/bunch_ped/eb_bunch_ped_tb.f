@@ -1,0 +1,4 @@
+rtl/eb_ram_1p.v
+rtl/models/fakeram7_2048x39.v
+rtl/eb_bunch_ped.v
+dv/unit/bunch_ped/eb_bunch_ped_tb.sv
