@@ -116,7 +116,7 @@
 `define EB_ALIGN_READ        20
 
 // Reset tree: one reset per unit of a slice
-`define EB_SLICE_RESETS      9
+`define EB_SLICE_RESETS      10
 `define EB_RESET_ALIGN       0
 `define EB_RESET_PLAYBACK    1
 `define EB_RESET_PED         2
@@ -126,6 +126,7 @@
 `define EB_RESET_DECIDE      6
 `define EB_RESET_CAL         7
 `define EB_RESET_SPY         8
+`define EB_RESET_BUNCH       9
 
 // Output frame
 `define EB_FRAME_WORDS       15

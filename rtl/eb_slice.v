@@ -12,6 +12,8 @@ module eb_slice #(
     input  wire [       `EB_TAG_W-1:0] tag_20,
     input  wire [       `EB_TAG_W-1:0] tag_22,
     input  wire [       `EB_TAG_W-1:0] tag_24,
+    input  wire [       `EB_TAG_W-1:0] tag_50,
+    input  wire [       `EB_TAG_W-1:0] tag_52,
     input  wire [       `EB_TAG_W-1:0] tag_60,
     input  wire [       `EB_TAG_W-1:0] tag_76,
     input  wire [       `EB_TAG_W-1:0] tag_78,
@@ -32,6 +34,22 @@ module eb_slice #(
     input  wire                        spy_arm,
     input  wire                        acc_valid,
     input  wire                        tp_fire,
+    input  wire                        learn_valid,
+    input  wire [                 3:0] learn_slice,
+    input  wire [     `EB_PHASE_W-1:0] learn_channel,
+    input  wire                        install_start,
+    input  wire [                 3:0] install_slice,
+    input  wire [     `EB_PHASE_W-1:0] install_channel,
+    input  wire                        install_write,
+    input  wire [  `EB_CROSSING_W-1:0] install_crossing,
+    input  wire [      `EB_CORR_W-1:0] install_value,
+    input  wire                        table_req,
+    input  wire                        table_write,
+    input  wire [                 3:0] table_slice,
+    input  wire [     `EB_PHASE_W-1:0] table_channel,
+    input  wire [  `EB_CROSSING_W-1:0] table_crossing,
+    input  wire [      `EB_CORR_W-1:0] table_wdata,
+    input  wire [      `EB_CORR_W-1:0] table_wmask,
     input  wire                        cfg_write,
     input  wire                        cfg_read,
     input  wire [  `EB_CFG_ADDR_W-1:0] cfg_addr,
@@ -43,7 +61,14 @@ module eb_slice #(
     output wire [        `EB_ET_W-1:0] tower_et,
     output wire                        lane_locked,
     output wire                        lane_error,
-    output wire                        channel_error
+    output wire                        channel_error,
+    output wire                        learn_strobe,
+    output wire [      `EB_CORR_W-1:0] learn_s,
+    output wire                        learn_taint,
+    output wire                        gate_changed,
+    output wire                        install_changed,
+    output wire                        table_ack,
+    output wire [      `EB_CORR_W-1:0] table_rdata
 );
 
   // unit read data
@@ -56,6 +81,15 @@ module eb_slice #(
   wire [31:0] cal_rdata;
   wire [31:0] playback_rdata;
   wire [31:0] spy_rdata;
+  wire [31:0] bunch_rdata;
+
+  // setup reports of a commit
+  wire align_setup_changed;
+  wire [`EB_PHASE_W-1:0] align_setup_channel;
+  wire ped_setup_changed;
+  wire [`EB_PHASE_W-1:0] ped_setup_channel;
+  wire fir_setup_changed;
+  wire [`EB_PHASE_W-1:0] fir_setup_channel;
 
   // offset 22
   wire [`EB_RAW_W-1:0] al_raw;
@@ -67,10 +101,16 @@ module eb_slice #(
   wire [`EB_D_W-1:0] ped_d;
   wire ped_mask;
   wire [`EB_RAW_W-1:0] ped_raw;
+  wire pb_played;
+
+  // offset 56
+  wire [`EB_CORR_W-1:0] corr;
 
   // offset 60
   wire [`EB_Y_W-1:0] fir_y;
   wire fir_m5;
+  wire [`EB_CORR_W-1:0] fir_s;
+  wire fir_t5;
 
   // offset 76
   wire peak;
@@ -109,7 +149,9 @@ module eb_slice #(
       .al_mask       (al_mask),
       .lane_locked   (lane_locked),
       .lane_error    (lane_error),
-      .channel_error (channel_error)
+      .channel_error (channel_error),
+      .setup_changed (align_setup_changed),
+      .setup_channel (align_setup_channel)
   );
 
   eb_playback #(
@@ -130,47 +172,102 @@ module eb_slice #(
       .al_raw         (al_raw),
       .al_mask        (al_mask),
       .pb_raw         (pb_raw),
-      .pb_mask        (pb_mask)
+      .pb_mask        (pb_mask),
+      .pb_played      (pb_played)
   );
 
   eb_ped #(
       .SLICE(SLICE)
   ) u_ped (
-      .clk        (clk),
-      .rst_n      (rst_n[`EB_RESET_PED]),
-      .tag_22     (tag_22),
-      .al_raw     (pb_raw),
-      .al_mask    (pb_mask),
-      .cfg_write  (cfg_write),
-      .cfg_read   (cfg_read),
-      .cfg_addr   (cfg_addr),
-      .cfg_wdata  (cfg_wdata),
-      .cfg_wstrb  (cfg_wstrb),
-      .cfg_rdata  (ped_rdata),
-      .ped_d      (ped_d),
-      .ped_mask   (ped_mask),
-      .ped_raw    (ped_raw),
-      .sample_word(sample_word)
+      .clk          (clk),
+      .rst_n        (rst_n[`EB_RESET_PED]),
+      .tag_22       (tag_22),
+      .al_raw       (pb_raw),
+      .al_mask      (pb_mask),
+      .cfg_write    (cfg_write),
+      .cfg_read     (cfg_read),
+      .cfg_addr     (cfg_addr),
+      .cfg_wdata    (cfg_wdata),
+      .cfg_wstrb    (cfg_wstrb),
+      .cfg_rdata    (ped_rdata),
+      .ped_d        (ped_d),
+      .ped_mask     (ped_mask),
+      .ped_raw      (ped_raw),
+      .sample_word  (sample_word),
+      .setup_changed(ped_setup_changed),
+      .setup_channel(ped_setup_channel)
   );
 
   eb_fir #(
       .SLICE(SLICE)
   ) u_fir (
-      .clk       (clk),
-      .rst_n     (rst_n[`EB_RESET_FIR]),
-      .tag_24    (tag_24),
-      .ped_d     (ped_d),
-      .ped_mask  (ped_mask),
-      .ped_played(1'b0),
-      .corr      ({`EB_CORR_W{1'b0}}),
-      .cfg_write (cfg_write),
-      .cfg_read  (cfg_read),
-      .cfg_addr  (cfg_addr),
-      .cfg_wdata (cfg_wdata),
-      .cfg_wstrb (cfg_wstrb),
-      .cfg_rdata (fir_rdata),
-      .fir_y     (fir_y),
-      .fir_m5    (fir_m5)
+      .clk          (clk),
+      .rst_n        (rst_n[`EB_RESET_FIR]),
+      .tag_24       (tag_24),
+      .ped_d        (ped_d),
+      .ped_mask     (ped_mask),
+      .ped_played   (pb_played),
+      .corr         (corr),
+      .cfg_write    (cfg_write),
+      .cfg_read     (cfg_read),
+      .cfg_addr     (cfg_addr),
+      .cfg_wdata    (cfg_wdata),
+      .cfg_wstrb    (cfg_wstrb),
+      .cfg_rdata    (fir_rdata),
+      .fir_y        (fir_y),
+      .fir_m5       (fir_m5),
+      .fir_s        (fir_s),
+      .fir_t5       (fir_t5),
+      .setup_changed(fir_setup_changed),
+      .setup_channel(fir_setup_channel)
+  );
+
+  eb_bunch_ped #(
+      .SLICE(SLICE)
+  ) u_bunch_ped (
+      .clk                (clk),
+      .rst_n              (rst_n[`EB_RESET_BUNCH]),
+      .tag_50             (tag_50),
+      .tag_52             (tag_52),
+      .tag_60             (tag_60),
+      .align_setup_changed(align_setup_changed),
+      .align_setup_channel(align_setup_channel),
+      .ped_setup_changed  (ped_setup_changed),
+      .ped_setup_channel  (ped_setup_channel),
+      .fir_setup_changed  (fir_setup_changed),
+      .fir_setup_channel  (fir_setup_channel),
+      .learn_valid        (learn_valid),
+      .learn_slice        (learn_slice),
+      .learn_channel      (learn_channel),
+      .install_start      (install_start),
+      .install_slice      (install_slice),
+      .install_channel    (install_channel),
+      .install_write      (install_write),
+      .install_crossing   (install_crossing),
+      .install_value      (install_value),
+      .table_req          (table_req),
+      .table_write        (table_write),
+      .table_slice        (table_slice),
+      .table_channel      (table_channel),
+      .table_crossing     (table_crossing),
+      .table_wdata        (table_wdata),
+      .table_wmask        (table_wmask),
+      .fir_s              (fir_s),
+      .fir_t5             (fir_t5),
+      .cfg_write          (cfg_write),
+      .cfg_read           (cfg_read),
+      .cfg_addr           (cfg_addr),
+      .cfg_wdata          (cfg_wdata),
+      .cfg_wstrb          (cfg_wstrb),
+      .cfg_rdata          (bunch_rdata),
+      .corr               (corr),
+      .learn_strobe       (learn_strobe),
+      .learn_s            (learn_s),
+      .learn_taint        (learn_taint),
+      .gate_changed       (gate_changed),
+      .install_changed    (install_changed),
+      .table_ack          (table_ack),
+      .table_rdata        (table_rdata)
   );
 
   eb_sat #(
@@ -298,7 +395,8 @@ module eb_slice #(
       cfg_rdata_reg <= 32'd0;
     end else begin
       cfg_rdata_reg <= align_rdata | ped_rdata | fir_rdata | sat_rdata |
-                       peak_rdata | decide_rdata | cal_rdata | playback_rdata | spy_rdata;
+                       peak_rdata | decide_rdata | cal_rdata | playback_rdata | spy_rdata |
+                       bunch_rdata;
     end
   end
 
