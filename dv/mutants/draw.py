@@ -24,7 +24,8 @@ HEADER = [
 ]
 
 # A unit is a list of files whose own test, named like the unit, is the
-# catching test, or a dict that names the test and the files.
+# catching test, or a dict that names the test and the files. A dict with
+# "since" draws only from the lines added or changed after that commit.
 DRAWS = [
     {
         "draw": 1,
@@ -92,6 +93,24 @@ DRAWS = [
             "timing_tp": {"test": "timing", "files": ["rtl/eb_timing_tp.v"]},
         },
     },
+    {
+        "draw": 4,
+        "seed": "eyebright-ppr mutants draw 4",
+        "control": 9,
+        "datapath": 9,
+        "units": {
+            "bunch_ped": {"test": "bunch_ped", "files": ["rtl/eb_bunch_ped.v"]},
+            "learn_engine": {"test": "learn_engine", "files": ["rtl/eb_bunch_learn.v"]},
+            "fir": {"test": "fir", "files": ["rtl/eb_fir.v"], "since": "09ec33c"},
+            "align": {"test": "align", "files": ["rtl/eb_align.v"], "since": "09ec33c"},
+            "ped": {"test": "ped", "files": ["rtl/eb_ped.v"], "since": "09ec33c"},
+            "playback": {"test": "spy", "files": ["rtl/eb_playback.v"], "since": "09ec33c"},
+            "regs": {"test": "regs", "files": ["rtl/eb_regs.v"], "since": "09ec33c"},
+            "timing": {"test": "timing", "files": ["rtl/eb_timing.v"], "since": "09ec33c"},
+            "slice": {"test": "bunch_length_small", "files": ["rtl/eb_slice.v"], "since": "09ec33c"},
+            "top": {"test": "bunch_length_small", "files": ["rtl/eb_top.v"], "since": "09ec33c"},
+        },
+    },
 ]
 
 
@@ -101,6 +120,40 @@ def unit_files(spec):
 
 def unit_test(unit, spec):
     return spec["test"] if isinstance(spec, dict) else unit
+
+
+def unit_since(spec):
+    return spec.get("since") if isinstance(spec, dict) else None
+
+
+HUNK = re.compile(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@")
+
+
+def changed_lines(path, since):
+    """Line numbers (1-based) of HEAD's path that differ from commit since."""
+    diff = subprocess.run(
+        ["git", "diff", "-U0", "--no-color", since, "HEAD", "--", path], check=True, capture_output=True, text=True
+    ).stdout
+    numbers = set()
+    for text in diff.split("\n"):
+        hunk = HUNK.match(text)
+        if hunk:
+            start = int(hunk.group(1))
+            count = int(hunk.group(2)) if hunk.group(2) is not None else 1
+            numbers.update(range(start, start + count))
+    return numbers
+
+
+def unit_candidates(spec):
+    since = unit_since(spec)
+    found = []
+    for path in unit_files(spec):
+        rows = candidates(path)
+        if since is not None:
+            lines = changed_lines(path, since)
+            rows = [row for row in rows if row["line"] in lines]
+        found.extend(rows)
+    return found
 
 TOKEN = re.compile(
     r"(?P<ws>\s+)"
@@ -594,10 +647,16 @@ def write_table(rows):
 
 
 def run_draw(draw, rows, folder):
+    # an earlier row's line may have moved since, so its text counts as taken too
     taken = {(row["file"], int(row["line"])) for row in rows}
+    taken_text = {(row["file"], row["old"]) for row in rows}
     pool = {}
     for unit, spec in draw["units"].items():
-        pool[unit] = [row for path in unit_files(spec) for row in candidates(path) if (row["file"], row["line"]) not in taken]
+        pool[unit] = [
+            row
+            for row in unit_candidates(spec)
+            if (row["file"], row["line"]) not in taken and (row["file"], row["old"]) not in taken_text
+        ]
     quota = allocate(pool, draw)
     added = []
     for unit in draw["units"]:
@@ -623,9 +682,8 @@ def main():
         for draw in DRAWS:
             if args.list:
                 for unit, spec in draw["units"].items():
-                    for path in unit_files(spec):
-                        for row in candidates(path):
-                            print(f"{unit}\t{row['class']}\t{path}:{row['line']}\t{row['operator']}\t{row['old'].strip()}")
+                    for row in unit_candidates(spec):
+                        print(f"{unit}\t{row['class']}\t{row['file']}:{row['line']}\t{row['operator']}\t{row['old'].strip()}")
                 continue
             if draw["draw"] in done:
                 continue
