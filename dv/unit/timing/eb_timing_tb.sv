@@ -150,6 +150,7 @@ module eb_timing_tb;
   int               m_commit_cycle;
   bit               m_phase_error;
   bit               m_crossing_error;
+  bit               m_renumber;
   bit      [4095:0] m_active;
   bit      [4095:0] m_shadow;
   int               m_window;
@@ -174,6 +175,8 @@ module eb_timing_tb;
   int               test_pulse_accepts;
   int               empty_cycles;
   int               fires_seen;
+  int               renumber_bcr;
+  int               renumber_length;
 
   function automatic int clamp_last(int value);
     return (value < 31) ? 31 : value;
@@ -204,6 +207,7 @@ module eb_timing_tb;
     m_commit_cycle = -100000;
     m_phase_error = 0;
     m_crossing_error = 0;
+    m_renumber = 0;
     m_active = '0;
     m_shadow = '0;
     m_window = 5;
@@ -232,6 +236,7 @@ module eb_timing_tb;
 
   task automatic model_step();
     bit first, later, last_phase, at_orbit_end, start, to_zero, want, busy, commit, internal;
+    bit realign, length_change;
     int since_commit;
 
     // accepts: ECR first, then external, then internal
@@ -277,6 +282,14 @@ module eb_timing_tb;
     end
     commit = to_zero && want && !busy;
     m_pending = want && !commit;
+
+    // Crossing numbers restart at a BCR that moves the count (the first one
+    // unless it falls on the natural boundary, or one with a crossing error)
+    // and at a commit that changes the orbit length. The tag of that crossing
+    // carries the restart in every phase.
+    realign = (first && !(last_phase && at_orbit_end)) || m_crossing_error;
+    length_change = commit && (clamp_last(orbit_length) != m_last);
+
     if (m_holdoff > 0) m_holdoff--;
 
     if (start) begin
@@ -284,7 +297,10 @@ module eb_timing_tb;
       m_crossing = to_zero ? 0 : m_crossing + 1;
       m_index = (m_index + 1) % 4096;
       m_abs++;
-      m_commit = commit;
+      m_commit   = commit;
+      m_renumber = to_zero && (realign || length_change);
+      if (realign) renumber_bcr++;
+      if (length_change) renumber_length++;
     end else begin
       m_phase++;
     end
@@ -360,6 +376,8 @@ module eb_timing_tb;
         if (tp_fire) fires_seen++;
         check(tag[`EB_TAG_TEST_PULSE] == tp_crossing_now(), "test-pulse bit");
         check(tag[`EB_TAG_SYNC] == m_sync, "sync bit");
+        check(tag[`EB_TAG_RENUMBER] == m_renumber, $sformatf(
+              "renumber bit %0d", tag[`EB_TAG_RENUMBER]));
         check(synchronized == m_sync, "synchronized");
         check(phase_error == m_phase_error, "phase error pulse");
         check(crossing_error == m_crossing_error, "crossing error pulse");
@@ -814,8 +832,11 @@ module eb_timing_tb;
 
     $display("commits %0d, accepts %0d (test pulse %0d), test pulses %0d, empty cycles %0d",
              commits_seen, accepts_seen, test_pulse_accepts, fires_seen, empty_cycles);
+    $display("crossing numbers restarted %0d times by a BCR, %0d by an orbit length", renumber_bcr,
+             renumber_length);
     check(accepts_seen >= 15 && test_pulse_accepts >= 7 && fires_seen >= 8 && empty_cycles > 1000,
           "test reached its cases");
+    check(renumber_bcr >= 2 && renumber_length >= 2, "test reached the restarts");
     if (errors == 0) begin
       $display("PASS eb_timing_tb");
     end else begin
