@@ -31,9 +31,11 @@ module eb_bunch_ped_tb;
   localparam int OFF_CORR = 56;
   localparam int OFF_REPORT_LIMIT = 58;
   localparam int OFF_LEARN = 61;
-  // The engine marks a new install orbit no earlier than its first write,
-  // because the last write of the previous orbit uses the held channel and
-  // comes as late as offset 79 after a crossing cut short by a BCR.
+
+  // The test starts an install orbit at offset 80, after the last install
+  // write of the previous orbit even when a BCR cut its last crossing short
+  // (offset 79 at the latest). The engine starts it at 70, and never at a
+  // boundary where a BCR restarts the crossing numbers.
   localparam int OFF_INSTALL_START = 80;
   localparam int OFF_LEARN_CHANGE = 70;
   localparam int OFF_INSTALL_WRITE = 80;
