@@ -56,7 +56,7 @@ Units
      - spy memory, records sample or result words
    * - ``eb_slice``
      - slice
-     - structural wrapper of the nine slice units
+     - structural wrapper of the ten slice units
    * - ``eb_sum``
      - chip
      - jet elements and crossing total
@@ -240,10 +240,43 @@ A column ``j`` of ``eb_bunch_ped`` holds channels ``3j`` to ``3j+2`` as the
 sequencer. In each crossing the sequencer reads the word of the coming
 crossing for the application (for column ``j`` in the cycle at offset
 ``52 + 3j`` of channel 0, so that the three corrections are ready at offset 56
-of channels ``3j`` to ``3j+2``), then serves at most one install
-read-modify-write and then at most one software access, each in fixed cycles
-of the crossing. A read-modify-write finishes before the next one starts, so
-two writes to one word never overwrite each other.
+of channels ``3j`` to ``3j+2``) and keeps it for the crossing. The unit picks
+each channel's correction at offset 54 and registers it twice. Picked a cycle
+later, the last channel of a crossing that a BCR cuts short in phase 0 to 2
+would get the next crossing's word of column 0.
+
+The port commands are registers, set one cycle ahead. In the other cycles of
+the crossing the port serves read-modify-writes one at a time: read, write back
+two cycles later, and the next read can follow in the cycle after that write. An
+install waiting for the column goes before a software access, so an install
+and a software write of one entry that wait together leave the software value.
+No read-modify-write reads at phase ``3j + 13``, where its write would fall on
+the next application read. Only a BCR that moves the phase can still put a
+write there. The write then wins, and the read it displaces is that of the
+first crossing after the BCR, whose corrections are zero anyway because the
+BCR restarted the crossing numbers.
+
+.. list-table:: Port of column ``j``, by the phase ``p`` that ``tag_52`` shows
+   :header-rows: 1
+
+   * - ``p``
+     - Port
+   * - ``3j``
+     - application read of the crossing at ``tag_52``
+   * - ``3j + 1``
+     - word read, kept for the crossing; first cycle in which a
+       read-modify-write can read
+   * - ``q``, ``q + 1``, ``q + 2``
+     - read-modify-write: read, merge of the 13-bit slot into the word read,
+       write; the read at ``q`` is allowed for ``q`` from ``3j + 1`` to
+       ``3j + 12`` and ``3j + 14`` (all modulo 15)
+
+Install writes and software accesses are registered as they arrive and wait in
+one register each. A column starts an install within a few cycles, well before
+the next install write arrives 15 cycles later. A software access is answered
+with ``table_ack`` two cycles after its read. The longest wait seen in the unit
+test was 9 cycles from ``table_req`` to ``table_ack``, against the 22 that the
+register block can allow.
 
 Channel setup changes
 ~~~~~~~~~~~~~~~~~~~~~
@@ -401,11 +434,11 @@ cycle ``t + 2``. Every branch has the same depth, so all units enter and leave
 reset in the same cycle, and the bunch-pattern and accept ports between units
 need no gate.
 
-A slice branch has nine stage-2 registers, one for each unit of the slice
+A slice branch has ten stage-2 registers, one for each unit of the slice
 (``EB_RESET_*`` in ``eb_defs.vh``), and ``eb_slice`` takes them as a vector on
 its ``rst_n`` port. With one register for the whole slice, the small build
 missed the clock by 5 ps in synthesis on the buffer tree of that register, and
-with nine it meets. The stage registers carry a ``keep`` attribute, because
+with nine it met. The stage registers carry a ``keep`` attribute, because
 synthesis would otherwise join the equal registers into one that drives the
 whole chip.
 
@@ -490,11 +523,13 @@ The number after a signal group is its offset.
      - ``tag_60``, 60: ``fir_y``; ``tag_78``, 78: ``dec_*``
      - 79: ``result_word[15:0]``, ``tower_et[9:0]``
    * - ``eb_slice``
-     - ``rst_n[8:0]``, one bit per unit, ``s_lane_data[15:0]``, taps 0, 20, 22,
-       24, 60, 76, 78, ``orbit_length``,
-       ``clear_flags``, ``sat_code``, ``veto``, ``decision_table``
+     - ``rst_n[9:0]``, one bit per unit, ``s_lane_data[15:0]``, taps 0, 20, 22,
+       24, 50, 52, 60, 76, 78, ``orbit_length``,
+       ``clear_flags``, ``sat_code``, ``veto``, ``decision_table``; engine to
+       slices and table port (see Bunch-position correction)
      - 24: ``sample_word``; 79: ``result_word``, ``tower_et``;
-       ``lane_locked``, ``lane_error``, ``channel_error``
+       ``lane_locked``, ``lane_error``, ``channel_error``; slice to engine,
+       ``table_ack``, ``table_rdata``
    * - ``eb_tag_chain``
      - ``tag_in`` (offset 0)
      - ``tag_taps``, tap ``K`` in bits ``K*EB_TAG_W +: EB_TAG_W`` for ``K`` = 0
@@ -535,7 +570,7 @@ The number after a signal group is its offset.
        ``discard_count[31:0]``, ``learn_discard``)
    * - ``eb_reset_tree``
      - ``rst_n``
-     - ``slice_rst_n``, nine bits per slice, ``unit_rst_n``, one bit per
+     - ``slice_rst_n``, ten bits per slice, ``unit_rst_n``, one bit per
        chip-level unit, ``ports_open``
 
 The accept port is ``acc_valid``, ``acc_event[23:0]``, ``acc_ecr[7:0]``,
