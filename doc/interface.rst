@@ -185,7 +185,7 @@ Reset
 ``t`` when the rising edge that ends cycle ``t`` samples it low. The port drives
 only a reset tree of two register stages, with one branch for every slice and
 one for every chip-level unit (timing, tag chain, sums, framing, readout,
-registers). A slice branch has one second-stage register for each unit of the
+registers, learning engine). A slice branch has one second-stage register for each unit of the
 slice. Every unit sees the reset two cycles after the port. The reset
 clears every counter, every piece of control state, every shadow and active
 configuration value and every per-channel history. RAM contents are not reset.
