@@ -705,8 +705,9 @@ Verification runs
    * - ``make formal``
      - 15 checks pass
    * - ``make mutants``
-     - 67 rows: 54 killed, 11 proved equivalent (1 by eqy, 10 by a miter
-       proof from reset), 2 waived with reasons
+     - 85 rows: 72 killed, 11 proved equivalent (1 by eqy, 10 by a miter
+       proof from reset), 1 waived with its reason, 1 survivor (m65, see
+       below)
 
 IV-02 is proved without a bound across the readout in two halves, the accept
 queue and copy engine (``formal.eb_readout_front.prove``, 33 s) and the output
@@ -719,7 +720,7 @@ minutes, so it is not part of ``make formal``. The ECR wrap check of the accept
 queue passes since runs check the event number. Times are wall times of one
 ``make formal`` run with two checks at a time on a loaded machine.
 
-The table holds three draws. The first two had 30 rows each, half in control
+The table holds four draws. The first two had 30 rows each, half in control
 logic. Row m10 of the first draw left the table when its line (the stage-4 sum
 of the third and fourth filter products) was replaced by the sum of three
 products that let the large build meet the clock. The first draw covers the units whose tests passed first. The second
@@ -807,8 +808,11 @@ m65 makes the first product after reset -1 instead of 0. Every other pipeline
 register of ``eb_fir`` is zero then, so the five taps add up to -5, and the clip
 gives the same 0 as the original. The miter on ``eb_fir`` lets the two copies
 start from different values before the first reset, and it gave no answer in
-15 minutes, so m65 is proved from a zero start like the scope rows, with
-``eb_fir`` as its top. m66 changes only bits that the lane never reads while the
+15 minutes, so m65 was proved from a zero start like the scope rows, with
+``eb_fir`` as its top. The bunch-position correction has since added the
+clamped sum ``fir_s`` to the filter's outputs, and it shows the -5 in the fifth
+cycle after reset, so that proof now fails with a counterexample (m65 is
+the open row of the fourth draw below). m66 changes only bits that the lane never reads while the
 frame has its 15 phases. On ``eb_frame`` alone the phase is a free input, so the
 proof runs on ``eb_top`` with the reset tree, the timing unit and the frame
 kept.
@@ -822,6 +826,135 @@ of the table, they took 122 s and 148 s, and the other scope proofs 12 to
 86 s. Every earlier equivalent row
 passes with the merge as well, and the cut reset tree of m49 still gives its
 counterexample.
+
+The fourth draw covers the bunch-position correction. Its units are the two
+new files, ``eb_bunch_ped`` and ``eb_bunch_learn``, taken whole, and eight files
+that the feature changed, of which only the lines added or changed since
+commit 09ec33c count. A unit of ``dv/mutants/draw.py`` names that commit with
+``since``, and the script reads the changed lines from ``git diff``. The changed
+lines of ``eb_slice`` are port connections and declarations only, which give no
+fault, so the slice has no row. We drew 18 rows, 9 of them in control logic,
+spread like the earlier draws, so each new file gets four. Each row runs the
+unit test of its file (``spy`` for playback). The top's row runs
+``bunch_length_small``, because ``bunch_learn_small`` failed on the unchanged
+RTL when the table was drawn, and ``bunch_length_small`` reads a channel's
+table back through ``TABLE_DATA`` as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Fault
+     - Outcome
+   * - m69
+     - ``eb_bunch_ped``
+     - armed installs cleared in every cycle but a committing boundary
+     - killed by ``bunch_ped``
+   * - m70
+     - ``eb_bunch_ped``
+     - channel of the correction stuck at 0
+     - killed by ``bunch_ped``
+   * - m71
+     - ``eb_bunch_ped``
+     - crossing number at offset 51 stuck at 0
+     - killed by ``bunch_ped``
+   * - m72
+     - ``eb_bunch_ped``
+     - value of an arriving install stuck at 0
+     - killed by ``bunch_ped``
+   * - m73
+     - ``eb_bunch_learn``
+     - install crossing stuck at 0
+     - killed by ``learn_engine``
+   * - m74
+     - ``eb_bunch_learn``
+     - channel of ``LEARN_STATUS`` stuck at 0
+     - killed by ``learn_engine``
+   * - m75
+     - ``eb_bunch_learn``
+     - snapshot of K stuck at 0
+     - killed by ``learn_engine``
+   * - m76
+     - ``eb_bunch_learn``
+     - next learning slice stuck at 0
+     - killed by ``learn_engine``
+   * - m77
+     - ``eb_fir``
+     - corrected pair sum reset to ones
+     - equivalent, miter on ``eb_fir`` from a zero start
+   * - m78
+     - ``eb_align``
+     - channel of the setup report stuck at 0
+     - killed by ``align``
+   * - m79
+     - ``eb_ped``
+     - setup report on any commit
+     - killed by ``ped``
+   * - m80
+     - ``eb_playback``
+     - played flag stuck at 0
+     - killed by ``spy``
+   * - m81
+     - ``eb_regs``
+     - ``TABLE_ADDR`` write value stuck at 0
+     - killed by ``regs``
+   * - m82
+     - ``eb_regs``
+     - ``TABLE_DATA`` read decode inverted
+     - killed by ``regs`` (table request while one is outstanding)
+   * - m83
+     - ``eb_regs``
+     - ``LEARN_MASK`` not writable
+     - killed by ``regs``
+   * - m84
+     - ``eb_regs``
+     - crossing of the table request stuck at 0
+     - killed by ``regs``
+   * - m85
+     - ``eb_timing``
+     - renumber bit set at every orbit start
+     - killed by ``timing``, after the test was extended
+   * - m86
+     - ``eb_top``
+     - table read data all ones
+     - killed by ``bunch_length_small``
+
+m85 first survived ``timing``, whose model did not look at the renumber bit of
+the tag. The test now derives that bit from rule 1 of the installed bit in the
+specification (a BCR that moves the count, or a commit that changes the orbit
+length) and checks it in every cycle, and the run passes on the unchanged RTL
+with 5 restarts by a BCR and 4 by an orbit length. Note that eqy had reported
+m85 equal to the original before the test was extended. Its partition for
+``renumber_reg`` holds both versions of the register's next value, so the
+split is right and the fault lies in the proof step, which we have not found
+yet. m46 is the only row that eqy alone closes, and its reason above does
+not depend on eqy.
+
+m77 sets the corrected pair sum to -1 for the first cycle after reset, like
+m65 one stage later, and ``dv/mutants/scopes.tsv`` proves it the same way (about 2 minutes
+in our run). The corrected total is then -1, the clip gives 0 as before, and
+the clamped sum does not use the corrected pair.
+
+m65 is the row left open. Its -5 reaches ``fir_s`` only in a cycle whose tag at
+offset 60 is not valid, and ``eb_bunch_ped`` takes ``fir_s`` into its learning
+output only with a valid tag, so in the chip the fault should not show. A scope
+proof on ``eb_top`` of the small build, with the reset tree, tag chain, slice,
+filter, multiplier and correction unit kept, gave no answer within its 20
+minutes. No test can catch it, because the specification gives no value for an
+output whose tag is not valid, and no waiver is free, so ``make mutants`` fails
+on m65 until a proof closes it.
+
+m05, waived before, is now killed by ``ped``. The unit reports a commit that
+changes a channel's pedestal set-up, and with the active band reset to another
+value a commit of the reset values is reported as a change. Its waiver was
+removed, so one row (m19) is waived.
+
+In the run of this draw every row of the table ran once on the merged RTL,
+with at most three at a time. m02 had to follow its line, because the deep
+macro branch of ``eb_ram_1p`` added a second address padding with the same text
+above it, and it is killed by ``ram_1p`` again. Scope proofs of m48 to m51, m59
+and m66 still pass with the correction units in the small build.
 
 Known issues
 ------------
