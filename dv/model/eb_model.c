@@ -1875,6 +1875,7 @@ struct bunch_state {
     int last_channel;
     int next_id;
     int32_t sum[TABLE_DEPTH];
+    int32_t install_sum[TABLE_DEPTH];
     int32_t orbit_values[TABLE_DEPTH];
     int32_t means[TABLE_DEPTH];
     int64_t installs_total;
@@ -2015,7 +2016,7 @@ static void install_cut(struct bunch_state *b, install_t *in, int64_t t, int unw
         if (in->written[x]) {
             if (install_end(in, x) > t) entry_either(b, g, x, in->prev[x], in->prev_known[x]);
         } else if (unwritten && in->running && in->start_t0 + (int64_t)PHASES * x + BUNCH_READ_EARLY <= t) {
-            entry_either(b, g, x, round_mean(b->sum[x], b->install_k), 1);
+            entry_either(b, g, x, round_mean(b->install_sum[x], b->install_k), 1);
         }
     }
     in->running = 0;
@@ -2225,6 +2226,10 @@ static void bunch_boundary(eb_model *m, int64_t seq) {
                 b->install_k = b->gate_k;
                 b->install_length = b->gate_length;
                 b->install_id = b->gate_id;
+                /* The next gate starts collecting in this same orbit and may be handled
+                 * before the installing channel at a crossing, so the install keeps its own
+                 * copy of the sums. */
+                memcpy(b->install_sum, b->sum, sizeof b->install_sum);
                 install_open(b, m, g, b->gate_length, r->t0);
             }
         }
@@ -2327,7 +2332,7 @@ static void bunch_learn(eb_model *m, int64_t seq, int g, int64_t s, int taint) {
     int x = r->crossing;
     if (b->installing && g == b->install_channel && x < b->install_length) {
         install_t *in = &b->install[b->install_slot];
-        int32_t mean = round_mean(b->sum[x], b->install_k);
+        int32_t mean = round_mean(b->install_sum[x], b->install_k);
         int known = 1;
         for (int i = 0; i < b->soft_total && i < SOFT_WRITES; i++) {
             const soft_write_t *w = &b->soft[i];
@@ -2504,7 +2509,7 @@ static int bunch_read(eb_model *m, const reg_t *r, uint64_t ar_cycle, uint32_t *
                     fixed = 0;
             } else if (in->running && b->installing && b->install_channel == g &&
                        in->start_t0 + (int64_t)PHASES * x + BUNCH_READ_EARLY <= now &&
-                       round_mean(b->sum[x], b->install_k) != value) {
+                       round_mean(b->install_sum[x], b->install_k) != value) {
                 fixed = 0;
             }
         }
