@@ -1801,6 +1801,7 @@ typedef struct {
     int unsure;
     change_t change[WATCH_CHANGES];
     int count;
+    int64_t update_hi;
 } watched_t;
 
 typedef struct {
@@ -1938,10 +1939,17 @@ static uint32_t watch_free_bits(const watched_t *w, int64_t ar, int64_t r) {
     return w->unsure ? 0xFFFFFFFFu : bits;
 }
 
-/* A clear inside the window of an update may come before or after it */
+/* An update that may leave the value as it is still counts for a clear that meets it */
+static void watch_update(watched_t *w, uint32_t value, int64_t lo, int64_t hi) {
+    if (hi > w->update_hi) w->update_hi = hi;
+    watch_set(w, value, lo, hi);
+}
+
+/* A clear takes effect at its handshake. An update whose window has not closed by then may
+ * land before or after it, so the value stays open until the next update. */
 static void watch_clear(watched_t *w, int64_t cycle) {
-    w->unsure = watch_inside(w, cycle);
-    watch_set(w, 0, cycle, cycle + LIVE_SETTLE);
+    w->unsure = watch_inside(w, cycle) || cycle <= w->update_hi;
+    watch_set(w, 0, cycle, cycle);
 }
 
 static void watch_reset(watched_t *w) {
@@ -2251,14 +2259,14 @@ static void bunch_boundary(eb_model *m, int64_t seq) {
         int64_t lo = r->t0 + LEARN_CHANGE_EARLY, hi = r->t0 + LEARN_CHANGE_LATE;
         int64_t added = b->discards_total - discards_before;
         if (finished >= 0) {
-            watch_set(&b->install_count, b->install_count.value + 1, lo, hi);
+            watch_update(&b->install_count, b->install_count.value + 1, lo, hi);
         }
         if (added) {
-            watch_set(&b->discard_count, b->discard_count.value + (uint32_t)added, lo, hi);
+            watch_update(&b->discard_count, b->discard_count.value + (uint32_t)added, lo, hi);
             b->sticky.unsure = 0;
-            watch_set(&b->sticky, 1, lo, hi);
+            watch_update(&b->sticky, 1, lo, hi);
         }
-        watch_set(&b->status, learn_status_value(b), lo, hi);
+        watch_update(&b->status, learn_status_value(b), lo, hi);
     }
 }
 
@@ -2385,7 +2393,7 @@ static int bunch_write(eb_model *m, const reg_t *r, uint32_t data, uint32_t strb
     case R_TABLE_ADDR:
         b->table_addr = ((b->table_addr & ~bytes) | (data & bytes)) & 0x80FF0FFFu;
         b->addr_lo = m->cycle;
-        b->addr_hi = m->cycle + LIVE_SETTLE;
+        b->addr_hi = m->cycle;
         b->addr_write = 0;
         return EB_MODEL_OKAY;
     case R_TABLE_DATA: {
@@ -2539,8 +2547,7 @@ static void bunch_counters_clear(eb_model *m) {
 /* 1 with *level updated when the learning-discard term of irq is fixed on this edge */
 static int bunch_irq(eb_model *m, int *level) {
     const watched_t *w = &m->bunch->sticky;
-    if (w->unsure || watch_inside(w, m->cycle) || watch_inside(w, m->cycle - LIVE_SETTLE))
-        return 0;
+    if (watch_free_bits(w, m->cycle - LIVE_SETTLE, m->cycle) & 1) return 0;
     *level |= (int)(w->value & 1);
     return 1;
 }

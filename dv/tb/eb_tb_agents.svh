@@ -135,6 +135,7 @@ class eb_axil_master;
                    write_now.strb
                    ), $sformatf("BRESP %0d", write_now.expected_response), $sformatf(
                    "BRESP %0d", vif.bresp));
+        if (write_now.reported) sb.write_answered();
         write_now.response = vif.bresp;
         write_now.done = 1;
         write_now.done_cycle = cycle;

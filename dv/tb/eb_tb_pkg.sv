@@ -21,6 +21,7 @@ package eb_tb_pkg;
     int unsigned data,
     int unsigned strb
   );
+  import "DPI-C" function void eb_model_write_response(chandle m);
   import "DPI-C" function int eb_model_read(
     chandle m,
     int unsigned addr,

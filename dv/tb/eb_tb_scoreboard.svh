@@ -61,6 +61,12 @@ class eb_scoreboard;
     return 2'(response);
   endfunction
 
+  // B handshake of the write reported last
+  function void write_answered();
+    eb_model_write_response(model);
+    drain();
+  endfunction
+
   function void read(bit [15:0] addr, longint ar_cycle, bit [31:0] seen, bit [1:0] seen_response);
     int unsigned expected;
     int unsigned mask;
