@@ -94,6 +94,9 @@ class eb_test_bunch extends eb_test_base;
   // the tests count the ones checked in full.
   task read_checked(bit [15:0] addr, output bit [31:0] value, input bit [31:0] need = '1);
     env.read(addr, value);
+    // LEARN_STATUS names a channel and an orbit only while a gate collects, as the model has it
+    if (addr == REG_LEARN_STATUS && env.sb.last_response == 0 && !env.sb.last_expected[0])
+      need &= 32'hF000_00FF;
     if (env.sb.last_response == 0 && addr == REG_TABLE_DATA &&
         (env.sb.last_mask & 32'h1FFF) == 32'h1FFF)
       table_reads_checked++;
