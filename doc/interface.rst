@@ -562,7 +562,8 @@ the last crossing of the orbit or was forced by a BCR) the bits that hold for
 #. The installed bit of channel ``c`` is cleared when a commit at ``B`` changes
    any of the channel's coefficients ``a0`` to ``a4``, its drop count, its coarse
    delay or its pedestal set-up (``PED_CONFIG`` or a committed ``PED_LOAD``).
-   A commit that writes the values already in force changes nothing.
+   A commit that writes the values already in force changes nothing, except
+   that a committed ``PED_LOAD`` always counts as a change.
 #. Otherwise the installed bit is set when a learning install of the channel
    finishes at ``B``, or when ``BUNCH.install`` was armed and a commit happens
    at ``B``.
@@ -652,8 +653,10 @@ some entries of the table, but the installed bit of its channel is then clear
 (rules 1 and 2), so these entries are never applied.
 
 The counters, ``LEARN_STATUS`` and ``STICKY.learn_discard`` change for a
-boundary ``B`` in cycles ``T0(B) + 60`` to ``T0(B) + 90``, so a read in those
-cycles may return the old or the new value. A discard caused by a sample is
+boundary ``B`` in cycles ``T0(B) + 60`` to ``T0(B) + 90``, and
+``BUNCH.installed`` and ``BUNCH.install`` in cycles ``T0(B)`` to
+``T0(B) + 90``, so a read in those cycles may return the old or the new
+value. A discard caused by a sample is
 counted at the boundary that follows it, and an install at the boundary where
 it finishes.
 
@@ -1244,7 +1247,8 @@ once.
      - LEARN_STATUS
      - RO
      - 0 a gate is collecting, 1 an install orbit runs, 15:8 channel ``g`` of
-       the collecting gate, 27:16 orbit within that gate (0 for the first)
+       the collecting gate, 27:16 orbit within that gate (0 for the first);
+       15:8 and 27:16 read 0 while no gate collects
    * - 0x0078
      - INSTALL_COUNT
      - RO
