@@ -44,6 +44,26 @@ core_area.eb_readout := 2 2 282 256
 macro_placement.eb_readout := $(SYN_DIR)readout_macros.tcl
 place_pins_args.eb_readout := -exclude left:* -exclude right:*
 
+# The bunch-position tables stand in a row along the bottom of the core,
+# placed by bunch_macros.tcl, with the die sized for that row. The pins keep
+# to the top edge and to the sides above the macros.
+bunch_row_pins := -exclude bottom:* -exclude left:0-175 -exclude right:0-175
+die_area.eb_bunch_ped := 0 0 332 200
+core_area.eb_bunch_ped := 2 2 330 198
+macro_placement.eb_bunch_ped := $(SYN_DIR)bunch_macros.tcl
+place_pins_args.eb_bunch_ped := $(bunch_row_pins)
+die_area.eb_bunch_learn := 0 0 94 200
+core_area.eb_bunch_learn := 2 2 92 198
+macro_placement.eb_bunch_learn := $(SYN_DIR)bunch_macros.tcl
+place_pins_args.eb_bunch_learn := $(bunch_row_pins)
+
+# The whole slice adds its rows above the table row, and its three register
+# files along the top edge.
+die_area.eb_slice := 0 0 332 224
+core_area.eb_slice := 2 2 330 222
+macro_placement.eb_slice := $(SYN_DIR)bunch_macros.tcl
+place_pins_args.eb_slice := $(bunch_row_pins)
+
 ifneq ($(die_area.$(DESIGN_NAME)),)
 export DIE_AREA = $(die_area.$(DESIGN_NAME))
 export CORE_AREA = $(core_area.$(DESIGN_NAME))

@@ -38,10 +38,10 @@ SYNTH_UNIT_RUNS := $(filter-out $(TOP),$(RTL_MODULES))
 
 # The small build is over 40,000 cells, so the layout takes the units of
 # the block one by one, the chip-level ones at the size of the small build.
-CHIP_UNITS := eb_sum eb_frame eb_readout eb_regs
+CHIP_UNITS := eb_sum eb_frame eb_readout eb_regs eb_bunch_learn
 $(foreach unit,$(CHIP_UNITS),$(eval unit_params.$(unit) := $(build_params.small)))
-PNR_RUNS ?= eb_timing eb_tag_chain eb_align eb_ped eb_fir eb_peak eb_sat eb_decide eb_cal \
-  eb_slice eb_sum eb_frame eb_readout eb_regs eb_reset_tree
+PNR_RUNS ?= eb_timing eb_tag_chain eb_align eb_ped eb_fir eb_bunch_ped eb_peak eb_sat eb_decide \
+  eb_cal eb_slice eb_sum eb_frame eb_readout eb_regs eb_bunch_learn eb_reset_tree
 
 # The reset run of the gates also takes the small build whole.
 GATE_RUNS := $(PNR_RUNS) $(if $(TOP_PRESENT),small)
