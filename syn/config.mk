@@ -93,7 +93,13 @@ export SETUP_SLACK_MARGIN = $(or $(setup_slack_margin.$(DESIGN_NAME)),$(setup_sl
 # before the copy engine registers that capture their read data.
 # With the margin of 5 ps, extraction after routing left one of those paths
 # 0.5 ps short of hold at WC, so that unit keeps a wider margin.
+# The table macros of the bunch-position unit need 50 ps of hold on their
+# address pins and get their clock about 20 ps after the port registers. With
+# 5 ps, the whole slice missed hold at BC by 3.3 ps on addr_in[9] of a table,
+# so the slice and the unit keep the readout's margin.
 hold_slack_margin.default := 5
 hold_slack_margin.eb_readout := 15
+hold_slack_margin.eb_bunch_ped := 15
+hold_slack_margin.eb_slice := 15
 export HOLD_SLACK_MARGIN = $(or $(hold_slack_margin.$(DESIGN_NAME)),$(hold_slack_margin.default))
 export TNS_END_PERCENT = 100
