@@ -36,10 +36,13 @@ def unit_row(build, run):
     flow = build / "pnr" / run / "layout" / "flow"
     area = "?"
     drc = "?"
+    # The design area counts the macros, and the table gives the cells alone.
     for log in sorted(flow.glob("logs/asap7/*/*/6_report.log")):
-        match = re.findall(r"Design area (\d+) um\^2", log.read_text(encoding="utf-8"))
+        text = log.read_text(encoding="utf-8")
+        match = re.findall(r"Design area (\d+) um\^2", text)
+        macros = re.findall(r"^\s+Macro\s+\d+\s+([\d.]+)", text, re.M)
         if match:
-            area = f"{int(match[-1]):,}"
+            area = f"{int(match[-1]) - (float(macros[-1]) if macros else 0):,.0f}"
     for metrics in sorted(flow.glob("logs/asap7/*/*/5_2_route.json")):
         value = json.loads(metrics.read_text(encoding="utf-8")).get("detailedroute__route__drc_errors")
         if value is not None:
