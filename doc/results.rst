@@ -400,8 +400,11 @@ Implementation
 --------------
 
 ``make synth`` synthesizes both builds at the ASAP7 slow corner with the RAM
-macros as black boxes. Both rows below come from one ``make synth`` on the
-release RTL (reset tree, and the filter total as a two-input add).
+macros as black boxes. Both rows below come from one ``make synth`` on the RTL
+with the bunch-position correction (``eb_bunch_ped`` in every slice and
+``eb_bunch_learn`` once per chip). The area includes the macros. Each
+fakeram7_2048x39 takes 3,387 um², so the 162 tables of the large build take
+548,690 um² and the 42 of the small build 142,253 um².
 
 .. list-table::
    :header-rows: 1
@@ -412,35 +415,48 @@ release RTL (reset tree, and the filter total as a two-input add).
      - Macros
      - Setup slack at 1,667 ps
    * - large
-     - 726,638 (210,135)
-     - 175,884 um²
-     - 8 fakeram7_256x256, 1 fakeram7_256x32, 176 fakeregfile_128x64
-     - 0.5 ps (met), estimate of the layout by synthesis
+     - 837,593 (230,669)
+     - 732,277 um²
+     - 162 fakeram7_2048x39, 8 fakeram7_256x256, 1 fakeram7_256x32,
+       176 fakeregfile_128x64
+     - 2.5 ps (met), estimate of the layout by synthesis
    * - small
-     - 220,694 (65,513)
-     - 50,111 um²
-     - 2 fakeram7_256x256, 1 fakeram7_256x32, 44 fakeregfile_128x64
-     - 1.4 ps (met), same estimate
+     - 244,750 (71,089)
+     - 194,087 um²
+     - 42 fakeram7_2048x39, 2 fakeram7_256x256, 1 fakeram7_256x32,
+       44 fakeregfile_128x64
+     - 2.6 ps (met), same estimate
+
+The correction adds 160 fakeram7_2048x39 to the large build (ten in each of
+16 slices) and 40 to the small one, and the learning engine two more in each.
+The other macros are those of the release. Less its tables, the large build
+has 183,587 um², against 175,884 um² in the release.
 
 Synthesis trades area against every path until it is just met, so most
 builds end within a few picoseconds of the clock and the worst path is the
-one that was hardest to bring there. In the large build that is the filter
-total in slice 3 (``sum01_reg`` to ``total_reg[27]``, 0.5 ps), then the
-stage-4 sum of three products (8.1 ps), ``m_lane_sof`` (21.6 ps) and the
-crossing counter into ``s_axil_wready`` (26.6 ps). In the small build it is the
-stage-2 reset register of the filter in slice 3 into the filter's read-back
-register (1.4 ps), then the configuration bus into the pedestal shadows (11.4
-ps).
+one that was hardest to bring there. In the large build that is the
+three-input add of stage 4 in the filter of slice 7
+(``g_tap[4].u_multiply.product_reg`` to ``sum234_reg[24]``, 2.5 ps, and 10.7
+and 26.1 ps into bits 25 and 26), then the same add in slice 13 (60.4 ps), the
+crossing counter into ``s_axil_wready`` (89.9 ps) and ``m_lane_sof``
+(123.5 ps). In the small build it is the calibration multiply of slice 0
+(``slope_3_reg`` to ``high_product_4_reg[21]``, 2.6 ps, and
+``magnitude_3_reg`` to ``low_product_4_reg[21]``, 3.4 ps), then the filter
+total (23.0 ps) and the tag chain into the filter's setup report register
+(23.4 ps). No path of ``eb_bunch_ped`` or ``eb_bunch_learn`` is among the 16
+worst paths of either build, which the estimate lists.
 
-Two attempts were needed. With the reset tree alone the large build missed by
+The release itself needed two attempts. With the reset tree alone the large build missed by
 1 ps on the filter total, then a three-input add of ``sum01_reg``,
 ``sum23_reg`` and ``product4_reg``. The fifth product now joins in stage 4, so
 the total is a two-input add, with the same latency and bit-exact results.
 
-The paths from ``rst_n`` no longer limit either build. Its worst endpoints are
-``m_axis_tvalid`` (27.4 ps) and ``s_axil_bvalid`` (88.1 ps) in the large build
-and the test-pulse request logic of ``eb_timing`` (14.2 ps, through the gated
-``tp_request``) and ``s_axil_arready`` (18.0 ps) in the small build. On the
+The paths from ``rst_n`` do not limit either build. Its worst endpoints are
+``s_axil_bvalid`` (153.8 ps) and ``s_axil_rvalid`` (159.7 ps) in the large
+build and ``s_axil_rvalid`` (134.0 ps) and the accept entries of ``eb_timing``
+(149.7 ps) in the small build. In the release they were ``m_axis_tvalid``
+(27.4 ps) in the large build and the test-pulse request logic of
+``eb_timing`` (14.2 ps) in the small one. On the
 netlists of the first attempt we also timed every output from the ``rst_n``
 port. Only six outputs were reached (``s_axil_awready``, ``s_axil_wready``,
 ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid`` and
@@ -456,19 +472,31 @@ The small build is far past 40,000 cells, so ``make pnr`` lays it out unit by
 unit, every unit from ``syn/config.mk`` and ``syn/eb_top.sdc``. The slice units,
 ``eb_timing`` and ``eb_reset_tree`` take their default parameters (for the
 reset tree that is 16 slices, as in the large build), and the other chip-level
-units take those of the small build (``NUM_SLICES=4``). ``eb_slice`` is laid
-out whole, and its parts from ``eb_align`` to ``eb_cal`` also on their own. The
-spy and playback memories have no layout of their own.
+units, ``eb_bunch_learn`` among them, take those of the small build
+(``NUM_SLICES=4``). ``eb_slice`` is laid out whole, and its parts from
+``eb_align`` to ``eb_cal``, with ``eb_bunch_ped``, also on their own. The spy
+and playback memories have no layout of their own.
 
 In the table, cells and registers are those of synthesis, and the cell area is
-that of the routed design without the macros. The slacks are those of the
+that of the routed design without the macros (the release table counted the
+macros in it, so ``eb_timing``, ``eb_align``, ``eb_slice`` and
+``eb_readout`` show less here). The slacks are those of the
 routed design with extracted parasitics at the slow (WC) and fast (BC)
 corners. Equivalence is that of the routed netlist with the RTL, and reset is
-the gate-level reset run of the synthesized netlist. Every figure comes from
-one full run of ``make pnr`` on 21 December 2026, on the release RTL (reset
-tree, and the filter total as a two-input add), which passed with all 15
-layouts, 15 equivalence checks and 16 reset runs. It took 24 minutes on four
-cores while the machine was shared, each layout between 45 s and 2 minutes.
+the gate-level reset run of the synthesized netlist. Every row comes from the
+per-unit targets, run one unit at a time on the RTL with the bunch-position
+correction, for example::
+
+    make build/pnr/eb_bunch_ped/layout/result \
+      build/pnr/eb_bunch_ped/equivalence/result build/pnr/eb_bunch_ped/gate/result
+
+All 17 layouts, 17 equivalence checks and 17 reset runs passed, and so did
+the reset run of the small build as a whole (``build/pnr/small/gate/result``),
+whose 64 bits of ``m_axis_tdata`` stay unknown, as an output word may. Each
+layout took 40 s to 75 s on four cores, apart from ``eb_slice`` (133 s) and
+``eb_readout`` (205 s). The whole ``make pnr`` was not run on this RTL. The
+``eb_slice`` row is its second attempt, after the hold margin described in
+Macros of the bunch-position tables.
 
 .. list-table::
    :header-rows: 1
@@ -483,136 +511,154 @@ cores while the machine was shared, each layout between 45 s and 2 minutes.
      - Equivalence
      - Reset
    * - ``eb_timing``
-     - 3,421 (1,048)
-     - 970
-     - 259.3 / 34.2
-     - 390.8 / 9.7
+     - 3,467 (1,049)
+     - 645
+     - 301.1 / 44.4
+     - 413.6 / 7.9
      - 0
      - 0
      - pass
      - pass
    * - ``eb_tag_chain``
-     - 13,110 (4,352)
-     - 2,170
-     - 274.6 / 42.4
-     - 406.1 / 8.5
+     - 13,487 (4,480)
+     - 2,270
+     - 267.9 / 36.6
+     - 403.3 / 5.5
      - 0
      - 0
      - pass
      - pass
    * - ``eb_align``
-     - 1,738 (446)
-     - 575
-     - 454.8 / 20.3
-     - 748.4 / 9.5
+     - 1,777 (451)
+     - 299
+     - 427.7 / 22.7
+     - 739.4 / 10.2
      - 0
      - 0
      - pass
      - pass
    * - ``eb_ped``
-     - 6,450 (1,874)
-     - 1,009
-     - 403.6 / 42.6
-     - 777.6 / 8.2
+     - 6,447 (1,879)
+     - 1,016
+     - 357.9 / 40.3
+     - 740.7 / 9.0
      - 0
      - 0
      - pass
      - pass
    * - ``eb_fir``
-     - 11,248 (3,173)
-     - 1,787
-     - 194.0 / 38.1
-     - 759.9 / 9.1
+     - 12,008 (3,343)
+     - 1,910
+     - 232.1 / 44.6
+     - 686.2 / 9.3
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_bunch_ped``
+     - 4,378 (1,193)
+     - 1,184
+     - 40.1 / 55.9
+     - 606.7 / 10.9
      - 0
      - 0
      - pass
      - pass
    * - ``eb_peak``
-     - 2,578 (799)
+     - 2,576 (799)
      - 421
-     - 448.8 / 46.0
-     - 782.3 / 13.6
+     - 450.6 / 44.6
+     - 783.9 / 13.6
      - 0
      - 0
      - pass
      - pass
    * - ``eb_sat``
-     - 4,645 (1,690)
+     - 4,661 (1,690)
      - 813
-     - 617.7 / 38.2
-     - 868.8 / 7.8
+     - 622.0 / 40.0
+     - 868.1 / 7.9
      - 0
      - 0
      - pass
      - pass
    * - ``eb_decide``
-     - 3,660 (1,105)
-     - 598
-     - 418.0 / 29.9
-     - 762.0 / 13.2
+     - 3,600 (1,105)
+     - 593
+     - 427.2 / 40.8
+     - 767.6 / 13.5
      - 0
      - 0
      - pass
      - pass
    * - ``eb_cal``
-     - 4,752 (1,552)
-     - 791
-     - 258.6 / 34.6
-     - 794.7 / 8.3
+     - 4,738 (1,552)
+     - 789
+     - 230.8 / 31.5
+     - 824.2 / 7.9
      - 0
      - 0
      - pass
      - pass
    * - ``eb_slice``
-     - 35,786 (10,897)
-     - 7,481
-     - 104.0 / 35.0
-     - 645.9 / 1.7
+     - 40,861 (12,272)
+     - 8,367
+     - 5.3 / 19.0
+     - 576.2 / 5.7
      - 0
      - 0
      - pass
      - pass
    * - ``eb_sum``
-     - 1,740 (463)
-     - 279
-     - 282.6 / 17.8
-     - 687.6 / 10.0
+     - 1,730 (463)
+     - 278
+     - 222.7 / 22.3
+     - 665.8 / 9.9
      - 0
      - 0
      - pass
      - pass
    * - ``eb_frame``
      - 4,953 (2,102)
-     - 1,058
-     - 653.2 / 36.0
-     - 875.8 / 2.3
+     - 1,064
+     - 652.2 / 35.1
+     - 866.7 / 5.2
      - 0
      - 0
      - pass
      - pass
    * - ``eb_readout``
-     - 37,857 (12,917)
-     - 22,730
-     - 117.6 / 28.8
-     - 646.5 / 14.3
+     - 37,885 (12,917)
+     - 8,231
+     - 26.5 / 29.6
+     - 631.8 / 10.7
      - 0
      - 0
      - pass
      - pass
    * - ``eb_regs``
-     - 8,301 (2,719)
-     - 1,422
-     - 334.2 / 43.0
-     - 433.1 / 7.6
+     - 9,001 (2,845)
+     - 1,519
+     - 292.5 / 45.8
+     - 407.8 / 9.4
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_bunch_learn``
+     - 2,097 (576)
+     - 480
+     - 244.0 / 47.4
+     - 733.5 / 10.6
      - 0
      - 0
      - pass
      - pass
    * - ``eb_reset_tree``
-     - 348 (173)
-     - 73
-     - 429.3 / 43.8
-     - 475.1 / 9.3
+     - 380 (189)
+     - 80
+     - 419.7 / 43.0
+     - 470.3 / 9.0
      - 0
      - 0
      - pass
@@ -620,17 +666,20 @@ cores while the machine was shared, each layout between 45 s and 2 minutes.
 
 Every unit routes with no unrouted net and no DRC violation, meets setup and
 hold at both corners, is proved equal to its RTL and leaves reset with every
-control output known. The reset run of the small build as a whole passes as
-well. The worst slacks are 104.0 ps of setup at WC (``eb_readout`` follows
-with 117.6 ps) and 1.7 ps of hold at BC, both in ``eb_slice``. In the run
-before the filter change, ``eb_slice`` had 60.7 ps of setup at WC into
-``last_rising_reg`` of the peak finder and 4.3 ps of hold at BC.
+control output known. The worst setup slack at WC is 5.3 ps in ``eb_slice``,
+then 26.5 ps in ``eb_readout`` and 40.1 ps in ``eb_bunch_ped``. The worst
+hold slack at BC is 5.2 ps in ``eb_frame``, then 5.5 ps in ``eb_tag_chain``
+and 5.7 ps in ``eb_slice``. In the release run, before the correction,
+``eb_slice`` had 104.0 ps of setup at WC and 1.7 ps of hold at BC, and
+``eb_readout`` 117.6 ps of setup at WC.
 
-The hold margin of repair is 15 ps for ``eb_readout`` and 5 ps for every other
-unit. With 5 ps, an earlier layout of the readout missed hold at WC by 0.5 ps,
-on a path from a pipeline memory macro to the copy engine. The macros get
-their clock about 230 ps before the copy engine registers do, and their read
-data then arrives just after the hold time.
+The hold margin of repair is 15 ps for ``eb_readout``, ``eb_bunch_ped`` and
+``eb_slice`` and 5 ps for every other unit. With 5 ps, an earlier layout of
+the readout missed hold at WC by 0.5 ps, on a path from a pipeline memory
+macro to the copy engine. The macros get their clock about 230 ps before the
+copy engine registers do, and their read data then arrives just after the
+hold time. The tables of the bunch-position unit have the opposite case,
+given below.
 
 The readout also keeps a setup margin of 50 ps in repair, where every other
 unit keeps none. In a first full ``make pnr`` on the RTL with the reset tree
@@ -641,8 +690,10 @@ After global routing, where the last repair runs, the worst setup slack of the
 unit was 3.8 ps, and the parasitics of the detailed route took it to -35.4 ps.
 That path also carried 24 hold buffers behind the adder for its short bits,
 although it had 80 ps of hold slack at BC and 187 ps at WC in the routed
-design. With the margin the readout met setup at WC with 117.6 ps in the run
-of the table.
+design. With the margin the readout met setup at WC with 117.6 ps in the
+release run and with 26.5 ps in the run of the table, on the same path from
+``tag_0[16]``. The readout's RTL did not change between the two, but its tag
+ports grew by the renumber bit.
 
 Macros of the readout
 ~~~~~~~~~~~~~~~~~~~~~
@@ -683,13 +734,73 @@ edges. The die is 284 by 258 um, a core of 71,048 um² of which the cells take
 For every unit with macros, ``syn/macro_pin_edges.tcl`` runs after macro
 placement and blocks M3 and M5 in a strip from 0.15 um outside to 0.1 um
 inside each pin edge, so that the pins can only be reached on M4, along their
-own tracks. The whole slice needed it as well. Its three macros are
-placed by the flow, and before the strips were added the router's report held
-331 violations, all at the pin edges of the align and playback memories (305
-of them M4 spacing to the straps), when we stopped that run. The first
-deliberate placement of the readout, on the RTL with the run FIFO of 4, routed
-with no violation with the strips in its own script, and the final layout
-took 6 minutes on four cores.
+own tracks. The whole slice needed it as well. When its three macros were
+still placed by the flow, and before the strips were added, the router's
+report held 331 violations, all at the pin edges of the align and playback
+memories (305 of them M4 spacing to the straps), when we stopped that run. The
+first deliberate placement of the readout, on the RTL with the run FIFO of 4,
+routed with no violation with the strips in its own script, and the final
+layout took 6 minutes on four cores.
+
+Macros of the bunch-position tables
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each table of ``eb_bunch_ped`` (five per slice) and the accumulator of
+``eb_bunch_learn`` is an ``eb_ram_1p`` of 4,096 by 39 bits, built from two
+fakeram7_2048x39. That macro is 20.33 um wide and 166.6 um high, with all 92
+signal pins on its left edge, on M4, spread over the whole height. We place
+these macros with ``syn/bunch_macros.tcl`` in one row along the bottom of the
+core. The two macros of a table face each other across a channel of cells,
+where the port registers of that table can sit close to both, and
+neighbouring tables stand back to back. Every pin edge keeps the stripe phase
+of the readout, and cells keep 4 um off each pin edge in a soft blockage, as
+there.
+
+The script takes the widest channel on the 5.4 um stripe pitch that fits the
+core. With a core 328 um wide, ``eb_bunch_ped`` gets channels of 21.6 um and
+a table every 64.8 um. The cut rows leave 17.6 um of each channel to cells,
+which keeps the tap cells, since rows under 14 um beside a macro get none.
+``eb_bunch_learn`` has one table in a core 90 um wide, with a channel of
+43.2 um. Above the row there is a band of about 29 um for the rest of the
+logic, and the pins go on the top edge and on the sides above the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Die (um)
+     - Macros
+     - Channel
+   * - ``eb_bunch_ped``
+     - 332 by 200
+     - 10 fakeram7_2048x39
+     - 21.6 um
+   * - ``eb_bunch_learn``
+     - 94 by 200
+     - 2 fakeram7_2048x39
+     - 43.2 um
+   * - ``eb_slice``
+     - 332 by 224
+     - 10 fakeram7_2048x39, 3 fakeregfile_128x64
+     - 21.6 um
+
+The whole slice uses the same script. Its ten tables form the same row, the
+rest of the slice takes the channels and the 53 um above the row, and the
+three register files of
+the align, playback and spy memories stand along the top edge, spread evenly
+with their pins to the left, each facing open rows.
+
+The table macros need 50 ps of hold on their inputs and get their clock
+about 20 ps after the port registers that drive them. With the hold margin of
+5 ps, the first layout of the whole slice missed hold at BC by 3.3 ps on
+``addr_in[9]`` of a table of column 0, with 118.6 ps of setup slack at WC.
+``eb_bunch_ped`` and ``eb_slice`` now keep the readout's margin of 15 ps, and
+both meet. With the wider margin, the setup slack of the slice at WC fell to
+5.3 ps, on the path from the input port ``tag_76[3]`` to the range registers
+of ``eb_decide``. That path carries 27 hold buffers. An input
+changes 50 ps after the ideal clock edge by the constraints, while the clock
+tree reaches the registers of the slice some 270 ps late, so hold repair pads
+every path from an input port, and the wider margin pads it further.
 
 Verification runs
 -----------------
@@ -856,10 +967,12 @@ Known issues
      - The reset tree came after the first two draws, and the third draw only
        covers the seven files that those draws left without a row.
    * - Thin layout margins
-     - ``eb_slice`` meets hold at BC with 1.7 ps and ``eb_frame`` with 2.3 ps.
-       ``eb_readout`` meets setup at WC only with a setup margin of 50 ps in
-       repair and missed by 35.4 ps without it, so an RTL change in any of
-       these units can tip them.
+     - ``eb_slice`` meets setup at WC with 5.3 ps, and hold at BC only with a
+       hold margin of 15 ps in repair (it missed by 3.3 ps with 5 ps).
+       ``eb_frame`` meets hold at BC with 5.2 ps. ``eb_readout`` meets setup
+       at WC with 26.5 ps, and only with a setup margin of 50 ps in repair
+       (it missed by 35.4 ps without it). An RTL change in any of these units
+       can tip them.
    * - Coverage of the large build
      - ``make coverage`` takes the small build and the unit tests only, because
        the instrumented large-build testbench did not finish compiling in 32
