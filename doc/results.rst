@@ -58,6 +58,18 @@ the make rules of the test list, in one ``.ci/run`` of the release RTL.
      - 99.918 % of 60,000 pulses
      - large
      - ``efficiency_unsat_large``
+   * - PF-03 efficiency, train baseline
+     - at least 99.5 % of unsaturated pulses in the right crossing, on a
+       baseline that follows the bunch trains, after learning, with the
+       correction applied
+     - 99.932 % of 60,000 pulses (87.907 % without the correction)
+     - small
+     - ``efficiency_bunch_small``
+   * - PF-03 efficiency, train baseline
+     - as above
+     - 99.933 % of 60,000 pulses (88.578 % without the correction)
+     - large
+     - ``efficiency_bunch_large``
    * - PF-04 efficiency
      - at least 99 % of pulses from 1.5 to 50 times saturation in the right
        crossing
@@ -276,6 +288,48 @@ them one crossing early and 10 one crossing late. The excess of early misses
 comes from the tie rule: where ``y[n-1]`` and ``y[n]`` are equal after the drop,
 the peak goes to the first. All 103 misses of PF-04 are pulses below 1.75 times
 saturation placed one crossing late, as the study predicts.
+
+Bunch-position correction
+-------------------------
+
+``efficiency_bunch`` runs the PF-03 population of the previous section on top of
+the train baseline of the verification plan (16 counts at most, undershoot 3,
+orbits of 40 crossings). Every channel is first learned with ``k = 3``; the test
+reads INSTALL_COUNT (60 on the small build, 240 on the large) and stops the
+learning. The pulses then run with the correction applied, and the same pulses
+run again without it a whole number of orbits later, so that each meets the same
+baseline. The figures come from ``make test`` on the current RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Correction applied
+     - No correction
+     - Test
+   * - small
+     - 99.932 % (59,959 of 60,000)
+     - 87.907 % (52,744 of 60,000)
+     - ``efficiency_bunch_small``
+   * - large
+     - 99.933 % (59,960 of 60,000)
+     - 88.578 % (53,147 of 60,000)
+     - ``efficiency_bunch_large``
+
+With the learned table subtracted the figure is within 0.02 % of the
+flat-baseline figure of PF-03 on each build. The misses without the correction
+were not sorted by cause.
+The runs also count the identifications that fall outside every pulse window
+(53,645 on the small build and 844,566 on the large); these lie outside the
+scored windows, and we did not check in which phase of the test they occur.
+
+``learn_crosscheck`` runs ``bunch_learn_small`` with the model's learning dump on
+and checks every table that the model installed against the per-position mean
+of the same inputs computed with NumPy, with the same rounding. In the last run
+10 installs matched, of 11 gates with one discarded. The eight ``bunch_*`` tests
+(learning and install, R16 to R19, the table meeting, reset in an install orbit,
+software fill and read-back) pass on both builds; they were also run by hand with
+seeds 3 to 6 on the small build and 3 and 4 on the large, and all passed.
 
 Cycle counts
 ------------
