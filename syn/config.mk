@@ -44,6 +44,26 @@ core_area.eb_readout := 2 2 282 256
 macro_placement.eb_readout := $(SYN_DIR)readout_macros.tcl
 place_pins_args.eb_readout := -exclude left:* -exclude right:*
 
+# The bunch-position tables stand in a row along the bottom of the core,
+# placed by bunch_macros.tcl, with the die sized for that row. The pins keep
+# to the top edge and to the sides above the macros.
+bunch_row_pins := -exclude bottom:* -exclude left:0-175 -exclude right:0-175
+die_area.eb_bunch_ped := 0 0 332 200
+core_area.eb_bunch_ped := 2 2 330 198
+macro_placement.eb_bunch_ped := $(SYN_DIR)bunch_macros.tcl
+place_pins_args.eb_bunch_ped := $(bunch_row_pins)
+die_area.eb_bunch_learn := 0 0 94 200
+core_area.eb_bunch_learn := 2 2 92 198
+macro_placement.eb_bunch_learn := $(SYN_DIR)bunch_macros.tcl
+place_pins_args.eb_bunch_learn := $(bunch_row_pins)
+
+# The whole slice adds its rows above the table row, and its three register
+# files along the top edge.
+die_area.eb_slice := 0 0 332 224
+core_area.eb_slice := 2 2 330 222
+macro_placement.eb_slice := $(SYN_DIR)bunch_macros.tcl
+place_pins_args.eb_slice := $(bunch_row_pins)
+
 ifneq ($(die_area.$(DESIGN_NAME)),)
 export DIE_AREA = $(die_area.$(DESIGN_NAME))
 export CORE_AREA = $(core_area.$(DESIGN_NAME))
@@ -73,7 +93,13 @@ export SETUP_SLACK_MARGIN = $(or $(setup_slack_margin.$(DESIGN_NAME)),$(setup_sl
 # before the copy engine registers that capture their read data.
 # With the margin of 5 ps, extraction after routing left one of those paths
 # 0.5 ps short of hold at WC, so that unit keeps a wider margin.
+# The table macros of the bunch-position unit need 50 ps of hold on their
+# address pins and get their clock about 20 ps after the port registers. With
+# 5 ps, the whole slice missed hold at BC by 3.3 ps on addr_in[9] of a table,
+# so the slice and the unit keep the readout's margin.
 hold_slack_margin.default := 5
 hold_slack_margin.eb_readout := 15
+hold_slack_margin.eb_bunch_ped := 15
+hold_slack_margin.eb_slice := 15
 export HOLD_SLACK_MARGIN = $(or $(hold_slack_margin.$(DESIGN_NAME)),$(hold_slack_margin.default))
 export TNS_END_PERCENT = 100
