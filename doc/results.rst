@@ -1096,19 +1096,21 @@ split is right and the fault lies in the proof step, which we have not found
 yet. m46 is the only row that eqy alone closes, and its reason above does
 not depend on eqy.
 
-m77 sets the corrected pair sum to -1 for the first cycle after reset, like
-m65 one stage later, and ``dv/mutants/scopes.tsv`` proves it the same way (about 2 minutes
-in our run). The corrected total is then -1, the clip gives 0 as before, and
-the clamped sum does not use the corrected pair.
+m77 sets the corrected pair sum to -1 for the first cycle after reset, one
+stage after the product that m65 changes, and ``dv/mutants/scopes.tsv`` proves
+it from a zero start on ``eb_fir`` (about 2 minutes in our run). The corrected
+total is then -1, the clip gives 0 as before, and the clamped sum does not use
+the corrected pair.
 
 m65 is the row left open. Its -5 reaches ``fir_s`` only in a cycle whose tag at
-offset 60 is not valid, and ``eb_bunch_ped`` takes ``fir_s`` into its learning
-output only with a valid tag, so in the chip the fault should not show. A scope
-proof on ``eb_top`` of the small build, with the reset tree, tag chain, slice,
-filter, multiplier and correction unit kept, gave no answer within its 20
-minutes. No test can catch it, because the specification gives no value for an
-output whose tag is not valid, and no waiver is free, so ``make mutants`` fails
-on m65 until a proof closes it.
+offset 60 is not valid, and ``fir_y`` only when the correction input is not zero
+in that cycle. ``eb_bunch_ped`` takes ``fir_s`` into its learning output only
+with a valid tag and gives no correction for a tag that is not valid, so in the
+chip the fault should not show. A scope proof on ``eb_top`` of the small build,
+with the reset tree, tag chain, slice, filter, multiplier and correction unit
+kept, gave no answer within its 20 minutes. No test can catch it, because the
+specification gives no value for an output whose tag is not valid. This draw
+adds no waiver, so ``make mutants`` fails on m65 until a proof closes it.
 
 m05, waived before, is now killed by ``ped``. The unit reports a commit that
 changes a channel's pedestal set-up, and with the active band reset to another
@@ -1119,7 +1121,10 @@ In the run of this draw every row of the table ran once on the merged RTL,
 with at most three at a time. m02 had to follow its line, because the deep
 macro branch of ``eb_ram_1p`` added a second address padding with the same text
 above it, and it is killed by ``ram_1p`` again. Scope proofs of m48 to m51, m59
-and m66 still pass with the correction units in the small build.
+and m66 still pass with the correction units in the small build. The merges
+of main changed the unit test of ``eb_bunch_ped`` and, later, the top-level
+testbench and model, so ``bunch_ped`` with m69 to m72 and ``bunch_length_small``
+with m86 ran again after them, with the same outcomes.
 
 Known issues
 ------------
@@ -1150,6 +1155,11 @@ Known issues
    * - Readout rate at small windows
      - Without zero suppression, windows of 1 and 2 samples send 0.5 and 0.75
        beats per cycle, because the record stage makes one record per cycle.
+   * - Mutant row m65 open
+     - ``make mutants`` fails on m65. The fault shows only on filter outputs
+       whose tag is not valid, which no test can check against the
+       specification, and the scope proof on ``eb_top`` gave no answer in 20
+       minutes (see Verification runs). This draw adds no waiver.
    * - ``eb_reset_tree`` has no mutant row
      - The reset tree came after the first two draws, and the third draw only
        covers the seven files that those draws left without a row.

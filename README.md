@@ -102,8 +102,10 @@ All figures are in `doc/results.rst`, with the test that measured each.
 
 ## Known issues
 
-The full list, with reasons, is in `doc/results.rst` (Known issues). None of
-them is a failing test, a hang, data corruption or a missing feature. In short:
+The full list, with reasons, is in `doc/results.rst` (Known issues). Apart
+from mutant row m65, which `make mutants` reports as neither caught nor proved
+equivalent, none of them is a failing test, a hang, data corruption or a
+missing feature. In short:
 the latency is identical for every channel in crossings but not in cycles (95
 to 115, fixed per channel); an accept is lost, and counted, only past the
 specification's overflow limit of 64 waiting runs; some status timing is left
