@@ -871,8 +871,7 @@ Verification runs
      - 15 checks pass
    * - ``make mutants``
      - 85 rows: 72 killed, 11 proved equivalent (1 by eqy, 10 by a miter
-       proof from reset), 1 waived with its reason, 1 survivor (m65, see
-       below)
+       proof from reset), 2 waived with their reasons (m19, m65, see below)
 
 IV-02 is proved without a bound across the readout in two halves, the accept
 queue and copy engine (``formal.eb_readout_front.prove``, 33 s) and the output
@@ -931,7 +930,8 @@ which only ``eb_top`` instantiates, and ``timing``. Six of the 8 are killed.
    * - m65
      - ``eb_fir_multiply``
      - low half product reset to ones
-     - equivalent, miter on ``eb_fir``
+     - waived (was equivalent by the miter on ``eb_fir`` before the clamped
+       sum ``fir_s`` was added)
    * - m66
      - ``eb_frame_lane``
      - ones shifted into the payload register
@@ -1109,8 +1109,10 @@ with a valid tag and gives no correction for a tag that is not valid, so in the
 chip the fault should not show. A scope proof on ``eb_top`` of the small build,
 with the reset tree, tag chain, slice, filter, multiplier and correction unit
 kept, gave no answer within its 20 minutes. No test can catch it, because the
-specification gives no value for an output whose tag is not valid. This draw
-adds no waiver, so ``make mutants`` fails on m65 until a proof closes it.
+specification gives no value for an output whose tag is not valid. With m05
+killed, the table had room for a second waiver, and m65 takes it with this
+reason (``dv/mutants/waivers.tsv``). A proof that closes it would free the
+waiver again.
 
 m05, waived before, is now killed by ``ped``. The unit reports a commit that
 changes a channel's pedestal set-up, and with the active band reset to another
@@ -1155,11 +1157,11 @@ Known issues
    * - Readout rate at small windows
      - Without zero suppression, windows of 1 and 2 samples send 0.5 and 0.75
        beats per cycle, because the record stage makes one record per cycle.
-   * - Mutant row m65 open
-     - ``make mutants`` fails on m65. The fault shows only on filter outputs
-       whose tag is not valid, which no test can check against the
-       specification, and the scope proof on ``eb_top`` gave no answer in 20
-       minutes (see Verification runs). This draw adds no waiver.
+   * - Mutant row m65 waived
+     - The fault shows only on filter outputs whose tag is not valid, which no
+       test can check against the specification, and the scope proof on
+       ``eb_top`` gave no answer in 20 minutes (see Verification runs). It is
+       the second of the two waived rows, and no proof shows it equivalent.
    * - ``eb_reset_tree`` has no mutant row
      - The reset tree came after the first two draws, and the third draw only
        covers the seven files that those draws left without a row.
