@@ -552,7 +552,8 @@ is why the installed bit gates the correction.
 The apply bit is ``BUNCH.apply`` of the channel block, a shadow bit. The
 installed bit is read-only (``BUNCH.installed``) and changes only at orbit
 boundaries. For a boundary at crossing ``B`` (a crossing 0, whether it follows
-the last crossing of the orbit or was forced by a BCR) the bits that hold for
+the last crossing of the orbit, was forced by a BCR or is the first crossing
+after reset) the bits that hold for
 ``y[B]``, ``y[B+1]`` and on are decided as follows:
 
 #. Every installed bit is cleared when the crossing numbers restart at ``B``:

@@ -19,6 +19,7 @@ minor 0), and the `registers` test checks it.
  |                                +-> eb_sat    +-> eb_cal    |
  |                                     |           ^           |
  |                  eb_peak, eb_sat -> eb_decide --+           |
+ |  eb_bunch_ped: correction table, into eb_fir's clip        |
  |  eb_spy (sample or result words)                           |
  +---+-----------------------------+-------------------------+
      | sample words (offset 24)    | result words, tower ET (offset 79)
@@ -31,6 +32,7 @@ minor 0), and the `registers` test checks it.
  eb_timing: counters, BCR/ECR, commit, bunch pattern, test pulses, accepts
  eb_tag_chain: timing tag delayed to every stage
  eb_regs: AXI4-Lite (s_axil_*), configuration bus, status, rate meters, irq
+ eb_bunch_learn: learns the correction tables, one channel at a time
 ```
 
 ## Features
@@ -48,6 +50,14 @@ minor 0), and the `registers` test checks it.
   queue and a 64-entry overflow-run FIFO that give every accept its own event
   in accept order up to one stated limit (LOST_COUNT counts beyond it),
   data-lost detection, zero suppression, AXI4-Stream with busy.
+- Bunch-position pedestal correction: per slice a table of 15 channels by
+  4,096 crossing numbers of signed 13-bit corrections in ten fakeram7_2048x39
+  macros, subtracted from the filter sum before the clip when a channel's apply
+  and installed bits are set. One learning engine learns one channel at a time
+  over 2^k orbits (k up to 12), installs the rounded per-position means at an
+  orbit boundary, and discards a gate on a crossing-number restart, a setup
+  change, a masked, test-pulse or played-back sample, or a cleared learn bit.
+  Software reads and writes the tables through TABLE_ADDR and TABLE_DATA.
 - A reset tree of two register stages per unit. `rst_n` reaches only the
   tree and the gates that close the transfer ports while a reset passes, and
   the output lanes, `busy`, `irq` and `tp_fire` leave from registers.
@@ -94,8 +104,9 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Latency | ET within 8 crossings (120 cycles) of its peak sample's input word | at most 115 cycles, ET of crossing n always in the frame of crossing n (header at T0(n)+105), both builds | `make test` (`latency_small`, `latency_large`) |
 | Readout throughput | no accept lost, busy under 1 % of crossings | small 2,597 of 2,597 accepts, busy 0 %; large 512 of 512, busy 0 % | `make test` (`throughput_small`, `throughput_large`) |
 | Efficiency, unsaturated | at least 99.5 % | 99.945 % (small), 99.918 % (large) | `make test` (`efficiency_unsat_*`) |
+| Efficiency, unsaturated, train baseline | at least 99.5 % | with the learned correction 99.932 % (small), 99.933 % (large); without it 87.907 % and 88.578 % | `make test` (`efficiency_bunch_*`) |
 | Efficiency, saturated | at least 99 % | 99.485 % (small), 99.470 % (large) | `make test` (`efficiency_sat_*`) |
-| Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds (large 0.5 ps, small 1.4 ps); all 15 units of the top laid out, routed with no DRC violation and met at both corners (worst 104.0 ps setup at WC, 1.7 ps hold at BC), each proved equal to its RTL, every reset run passing | `make synth`, `make pnr` |
+| Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds (large 2.5 ps, small 2.6 ps); all 17 units laid out one by one with the per-unit targets of `make pnr` (the whole `make pnr` not run on this RTL), routed with no DRC violation and met at both corners (worst 5.3 ps setup at WC in `eb_slice`, 5.2 ps hold at BC in `eb_frame`), each proved equal to its RTL, every reset run passing | `make synth`, `make pnr` |
 | Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 42 of 42 cover points hit | `make coverage` |
 | Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved; the readout order without a bound in two halves that meet at the descriptor FIFO; 15 checks pass | `make formal` |
 | Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 85 rows in four draws: 72 killed, 11 proved equivalent, 2 waived | `make mutants` |
