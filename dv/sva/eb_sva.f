@@ -1,4 +1,5 @@
 +define+EB_SVA_PORTS_OPEN=eb_top.ports_open
++define+EB_SVA_LEARN_ENGINE=1'b1
 dv/sva/eb_ram_1r1w_checker.sv
 dv/sva/eb_ram_bind.sv
 dv/sva/eb_reset_tree_checker.sv
@@ -10,6 +11,7 @@ dv/sva/eb_frame_checker.sv
 dv/sva/eb_readout_checker.sv
 dv/sva/eb_spy_checker.sv
 dv/sva/eb_bunch_learn_checker.sv
+dv/sva/eb_bunch_ped_checker.sv
 dv/sva/eb_decide_checker.sv
 dv/sva/eb_invariants_checker.sv
 dv/sva/eb_readout_order_checker.sv
