@@ -19,3 +19,5 @@ dv/sva/eb_align_cover.sv
 dv/sva/eb_timing_cover.sv
 dv/sva/eb_slice_cover.sv
 dv/sva/eb_chip_cover.sv
+dv/sva/eb_bunch_ped_cover.sv
+dv/sva/eb_bunch_learn_cover.sv
