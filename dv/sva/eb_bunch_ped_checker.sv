@@ -62,13 +62,21 @@ module eb_bunch_ped_checker #(
     input logic [                 `EB_BUNCH_COLUMNS-1:0] install_column
 );
 
-  // checks start once the reset has reached the unit
+  // Checks start once the reset has reached the unit and the tags have been
+  // known for a while. In the chip the tag chain is reset with the unit, but
+  // a unit testbench may show unknown tags in its first cycles.
   logic reset_seen;
+  logic [4:0] known_count_reg;
   logic rst_n;
 
   always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && ports_open && reset_seen;
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n || $isunknown({tag_50, tag_52})) known_count_reg <= '0;
+    else if (known_count_reg != '1) known_count_reg <= known_count_reg + 5'd1;
+  end
+
+  assign rst_n = unit_rst_n && ports_open && reset_seen && known_count_reg == '1;
 
   // verilog_format: off
   default disable iff ($sampled(!rst_n));
@@ -92,8 +100,8 @@ module eb_bunch_ped_checker #(
   endfunction
 
   // boundary point, offset 50 of channel 0
-  wire boundary = tag_50[`EB_TAG_VALID] && tag_50[`EB_TAG_ORBIT_START] &&
-      tag_50[`EB_TAG_PHASE] == 4'd0;
+  wire boundary = (tag_50[`EB_TAG_VALID] && tag_50[`EB_TAG_ORBIT_START] &&
+      tag_50[`EB_TAG_PHASE] == 4'd0) === 1'b1;
   wire renumber = tag_50[`EB_TAG_RENUMBER];
   wire commit = tag_50[`EB_TAG_COMMIT];
 
@@ -220,7 +228,7 @@ module eb_bunch_ped_checker #(
 
   wire valid_56 = tag_56_reg[`EB_TAG_VALID];
   wire [3:0] channel_56 = tag_56_reg[`EB_TAG_PHASE];
-  wire orbit_first_56 = valid_56 && tag_56_reg[`EB_TAG_ORBIT_START] && channel_56 == 4'd0;
+  wire orbit_first_56 = (valid_56 && tag_56_reg[`EB_TAG_ORBIT_START] && channel_56 == 4'd0) === 1'b1;
   wire [CHANNELS-1:0] channel_bit_56 = valid_56 ? channel_bit(channel_56) : '0;
 
   // The installed bits decided at a boundary point hold from crossing B at
@@ -274,7 +282,7 @@ module eb_bunch_ped_checker #(
   else $error("eb_bunch_ped: boundary decisions and orbit starts at offset 56 out of step");
 
   a_corr_gated :
-  assert property (@(posedge clk) corr != '0 |-> |(channel_bit_56 & installed_force & apply_force))
+  assert property (@(posedge clk) corr !== '0 |-> |(channel_bit_56 & installed_force & apply_force))
   else
     $error(
         "eb_bunch_ped: correction %h on channel %0d without its apply and installed bits",
@@ -298,7 +306,7 @@ module eb_bunch_ped_checker #(
 
   a_corr_entry :
   assert property (@(posedge clk) |(channel_bit_56 & installed_force & apply_force) |->
-      corr == entry_56_reg)
+      corr === entry_56_reg)
   else $error("eb_bunch_ped: correction of channel %0d is not its table entry", channel_56);
 
   // Table port
@@ -511,7 +519,7 @@ module eb_bunch_ped_checker #(
 
     // the other channels of the word keep what the read returned
     a_other_slots_kept :
-    assert property (@(posedge clk) port_we[column] |-> ((wdata ^ rdata_1_reg) & ~slot_mask) == '0)
+    assert property (@(posedge clk) port_we[column] |-> (wdata & ~slot_mask) === (rdata_1_reg & ~slot_mask))
     else $error("eb_bunch_ped: column %0d write changed another channel of the word", column);
 
     // installs first, when both wait
