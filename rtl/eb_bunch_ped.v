@@ -549,7 +549,19 @@ module eb_bunch_ped #(
   wire orbit_start = tag54_flags_reg[0];
   wire commit = tag54_flags_reg[1];
 
-  wire [CHANNELS-1:0] installed_in_force = orbit_start ? installed_reg : active_installed_reg;
+  // The decision of a boundary is copied at offset 53, because a BCR one
+  // crossing later brings the next decision at offset 65, before channels 12
+  // to 14 of this crossing have chosen their correction.
+  reg [CHANNELS-1:0] installed_decided_reg;
+  wire decided_load = tag53_valid_reg && tag53_flags_reg[0] &&
+      (tag53_phase_reg == {PHASE_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) installed_decided_reg <= {CHANNELS{1'b0}};
+    else if (decided_load) installed_decided_reg <= installed_reg;
+  end
+
+  wire [CHANNELS-1:0] installed_in_force = orbit_start ? installed_decided_reg : active_installed_reg;
   wire [CHANNELS-1:0] apply_in_force = commit ? shadow_apply_reg : active_apply_reg;
   wire corr_enable = |(corr_channel_bit & installed_in_force & apply_in_force);
   reg [CORR_W-1:0] entry_now;
@@ -575,7 +587,7 @@ module eb_bunch_ped #(
       corr_reg        <= corr_chosen_reg;
       if (orbit_start) begin
         active_installed_reg <= (active_installed_reg & ~corr_channel_bit) |
-            (installed_reg & corr_channel_bit);
+            (installed_decided_reg & corr_channel_bit);
       end
       if (commit) begin
         active_apply_reg <= (active_apply_reg & ~corr_channel_bit) |
