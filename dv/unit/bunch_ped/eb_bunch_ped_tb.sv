@@ -377,8 +377,11 @@ module eb_bunch_ped_tb;
         gen_renumber = next_plan.renumber;
         plan_of[gen_seq] = next_plan;
         next_plan = quiet_plan();
-        cut_crossing = -1;
-        cut_phase = -1;
+        // a cut asked for crossing 0 waits for the crossing 0 of this orbit
+        if (cut || cut_crossing != 0) begin
+          cut_crossing = -1;
+          cut_phase = -1;
+        end
         install_now = '{
             valid: plan_of[gen_seq].install,
             slice: plan_of[gen_seq].install_slice,
@@ -1235,6 +1238,22 @@ module eb_bunch_ped_tb;
     op_queue.push_back(table_op_of(TABLE_WRITE, SLICE, 0, 30, 13'h0123, 13'h1FFF));
     cut_crossing = 17;
     cut_phase = 4;
+    wait_boundary_offset(OFF_BOUNDARY + 30);
+
+    // A BCR in the last phase of crossing 0 makes an orbit of one crossing.
+    // Channels 12 to 14 of that crossing still take the bits decided at its
+    // start, although the next decision comes before they choose.
+    for (int c = 0; c < CHANNELS; c++) begin
+      op_queue.push_back(table_op_of(TABLE_WRITE, SLICE, c, 0, 13'h0A00 + 13'(c), 13'h1FFF));
+      queue_bunch_write(c, 1'b1, 1'b1);
+    end
+    wait_idle();
+    next_plan = quiet_plan();
+    next_plan.commit = 1'b1;
+    wait_boundary_offset(OFF_BOUNDARY + 30);
+    cut_crossing = 0;
+    cut_phase = PHASES - 1;
+    wait_boundary_offset(OFF_BOUNDARY + 30);
     wait_boundary_offset(OFF_BOUNDARY + 30);
 
     // install orbit of another slice writes nothing here
