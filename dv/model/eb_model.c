@@ -764,7 +764,7 @@ static void process_crossing(eb_model *m, int64_t seq) {
     r->processed = 1;
 
     /* filter output y[seq-2] with the coefficients in force at seq */
-    if (seq - 2 > 0 && r2->seq == seq - 2 && r2->crossing == 0) bunch_boundary(m, seq - 2);
+    if (seq - 2 >= 0 && r2->seq == seq - 2 && r2->crossing == 0) bunch_boundary(m, seq - 2);
     for (int g = 0; g < m->channels; g++) {
         const uint32_t *cw = c0->channel[g];
         int32_t coef[5] = {
@@ -2090,7 +2090,7 @@ static void bunch_crossing_start(eb_model *m, crossing_t *r) {
         for (int g = 0; g < m->channels; g++)
             if (m->active.install_armed[g]) b->armed_change[g] = r->t0;
     }
-    if (r->crossing != 0 || r->seq <= 0) return;
+    if (r->crossing != 0 || r->seq < 0) return;
     if (b->boundary_count == BOUNDARY_QUEUE) {
         memmove(&b->boundary[0], &b->boundary[1], sizeof(boundary_t) * (BOUNDARY_QUEUE - 1));
         b->boundary_count--;
@@ -2475,8 +2475,6 @@ static int bunch_read(eb_model *m, const reg_t *r, uint64_t ar_cycle, uint32_t *
         uint32_t free = watch_free_bits(&b->status, ar, now);
         *data = b->status.value;
         *check_mask = ~free;
-        /* the channel and orbit fields have no defined value while no gate collects */
-        if (!(*data & 1) || (free & 1)) *check_mask &= ~0x0FFFFF00u;
         return EB_MODEL_OKAY;
     }
     case R_INSTALL_COUNT:
