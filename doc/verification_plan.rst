@@ -369,6 +369,12 @@ Test cases
      - reset in an install orbit, then the registers, the table as the reset
        left it, and learning again
      - FN-BC-02, FN-RS-01
+   * - ``bunch_first_orbit``
+     - ``LEARN_MASK`` and ``LEARN_CONFIG.enable`` written in the first open
+       cycles after a reset, so that a gate starts at the first crossing after
+       reset and ``LEARN_STATUS`` names it in that orbit; the first BCR
+       discards it, and both channels install once the lanes lock
+     - FN-BC-02, FN-BC-03, FN-RS-01
    * - ``bunch_table_fill``
      - software fill of every crossing number of a channel with auto-increment,
        byte strobes, the install command and a commit, read-back, frames with
@@ -404,8 +410,10 @@ orbit starts from -4 counts, as after an abort gap, and each channel scales the
 pattern by its own factor from 40 to 160 %. The baseline is off in every other
 test. The testbench also checks the response of every ``TABLE_DATA`` access,
 which must come at most 32 cycles after its handshake. A bunch test fails when
-the model checked none of the register bits that it reads, or when the installs,
-discards or frames that it was written for did not happen.
+the model checked none of the register bits that it reads, when no
+``LEARN_STATUS`` read was checked in full while no gate collects (channel and
+orbit must then read 0), or when the installs, discards or frames that it was
+written for did not happen.
 
 On every edge of every top-level test the testbench checks the ports against
 the reset timing of the interface. AWREADY, WREADY, ARREADY, BVALID, RVALID and

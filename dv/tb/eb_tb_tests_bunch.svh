@@ -8,6 +8,7 @@ class eb_test_bunch extends eb_test_base;
   int     checked_reads;
   int     table_reads_checked;
   int     bunch_reads_checked;
+  int     idle_status_checked;
   longint frames_at_install        = -1;
   string  missing;
 
@@ -44,6 +45,7 @@ class eb_test_bunch extends eb_test_base;
       );
     require(checked_reads > 0, "no register read was checked by the model");
     require(bunch_reads_checked > 0, "no BUNCH read was checked by the model");
+    require(idle_status_checked > 0, "no LEARN_STATUS read checked in full while no gate collects");
     if (frames_at_install >= 0)
       require(env.frames.valid_frames > frames_at_install,
               "no valid frame compared after the first install");
@@ -94,9 +96,10 @@ class eb_test_bunch extends eb_test_base;
   // the tests count the ones checked in full.
   task read_checked(bit [15:0] addr, output bit [31:0] value, input bit [31:0] need = '1);
     env.read(addr, value);
-    // LEARN_STATUS names a channel and an orbit only while a gate collects, as the model has it
-    if (addr == REG_LEARN_STATUS && env.sb.last_response == 0 && !env.sb.last_expected[0])
-      need &= 32'hF000_00FF;
+    // channel and orbit read 0 while no gate collects
+    if (addr == REG_LEARN_STATUS && env.sb.last_response == 0 && !env.sb.last_expected[0] &&
+        (env.sb.last_mask & 32'h0FFF_FF01) == 32'h0FFF_FF01)
+      idle_status_checked++;
     if (env.sb.last_response == 0 && addr == REG_TABLE_DATA &&
         (env.sb.last_mask & 32'h1FFF) == 32'h1FFF)
       table_reads_checked++;
@@ -130,7 +133,9 @@ class eb_test_bunch extends eb_test_base;
   // Mask and enable written in mid-orbit, so the first gate starts at the next boundary, where
   // this returns
   task start_learning(int channels[$], int k);
+    bit [31:0] value;
     at_crossing(knobs.orbit_length / 2);
+    read_checked(REG_LEARN_STATUS, value);
     set_mask(channels);
     learn(1, k);
     next_boundary();
@@ -610,6 +615,65 @@ class eb_test_bunch_reset extends eb_test_bunch;
   endtask
 endclass
 
+// The first crossing after reset is a boundary: mask and enable written in the first open
+// cycles start a gate there, and the first BCR discards it
+class eb_test_bunch_first_orbit extends eb_test_bunch;
+  function new(eb_env env);
+    super.new(env, "bunch_first_orbit", 36);
+    min_events = 4;
+    learn_channels = '{11, 26};
+  endfunction
+
+  virtual task body();
+    bit [31:0] value;
+    bit [31:0] words[8];
+    eb_axil_txn t;
+    int first = learn_channels[0];
+
+    // writes posted during the reset start in its first open cycle, well before T0(0) + 40
+    env.wait_axil_idle();
+    env.reset(3);
+    foreach (words[w]) words[w] = '0;
+    foreach (learn_channels[i]) words[learn_channels[i]/32][learn_channels[i]%32] = 1'b1;
+    for (int w = 0; w < 2; w++) void'(env.axil.post_write(REG_LEARN_MASK + 16'(4 * w), words[w]));
+    t = env.axil.post_write(REG_LEARN_CONFIG, 32'h1);
+    while (!t.done) env.wait_cycles(1);
+
+    // first orbit after reset, still at the reset length
+    at_crossing(8);
+    read_checked(REG_LEARN_STATUS, value);
+    require(env.sb.last_expected[0] && env.sb.last_expected[15:8] == 8'(first), $sformatf(
+            "LEARN_STATUS %08x expected in the first orbit, a gate of channel %0d wanted",
+            env.sb.last_expected,
+            first
+            ));
+    read_learning();
+    read_bunch(learn_channels);
+
+    // the first BCR restarts the crossing numbers, which discards that gate
+    program_globals();
+    program_channels();
+    commit();
+    synchronize();
+    at_crossing(8);
+    read_learning();
+    require(discards_read >= 1, $sformatf(
+            "DISCARD_COUNT %0d after the first BCR cut the first gate", discards_read));
+    wait_lock();
+
+    // once the lanes lock, both channels install and the correction applies
+    apply_all(learn_channels, 1);
+    commit();
+    next_boundary();
+    watch_orbits(4, learn_channels);
+    mark_first_install();
+    watch_orbits(3, learn_channels);
+    require(installs_read >= 2, $sformatf("INSTALL_COUNT %0d after lock", installs_read));
+    learn(0, 0);
+    pulses_and_accepts(3, 12);
+  endtask
+endclass
+
 // Software fill of whole channels, install by command, read-back and frames with the correction
 class eb_test_bunch_table_fill extends eb_test_bunch;
   int fill_channels[$];
@@ -690,14 +754,15 @@ class eb_test_bunch_table_fill extends eb_test_bunch;
 endclass
 
 function automatic eb_test_base create_bunch_test(string name, eb_env env);
-  eb_test_bunch_learn      bunch_learn;
-  eb_test_bunch_renumber   bunch_renumber;
-  eb_test_bunch_length     bunch_length;
-  eb_test_bunch_setup      bunch_setup;
-  eb_test_bunch_taint      bunch_taint;
-  eb_test_bunch_table_meet bunch_table_meet;
-  eb_test_bunch_reset      bunch_reset;
-  eb_test_bunch_table_fill bunch_table_fill;
+  eb_test_bunch_learn       bunch_learn;
+  eb_test_bunch_renumber    bunch_renumber;
+  eb_test_bunch_length      bunch_length;
+  eb_test_bunch_setup       bunch_setup;
+  eb_test_bunch_taint       bunch_taint;
+  eb_test_bunch_table_meet  bunch_table_meet;
+  eb_test_bunch_reset       bunch_reset;
+  eb_test_bunch_table_fill  bunch_table_fill;
+  eb_test_bunch_first_orbit bunch_first_orbit;
   case (name)
     "bunch_learn": begin
       bunch_learn = new(env);
@@ -730,6 +795,10 @@ function automatic eb_test_base create_bunch_test(string name, eb_env env);
     "bunch_table_fill": begin
       bunch_table_fill = new(env);
       return bunch_table_fill;
+    end
+    "bunch_first_orbit": begin
+      bunch_first_orbit = new(env);
+      return bunch_first_orbit;
     end
     default: return null;
   endcase
