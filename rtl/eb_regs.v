@@ -134,7 +134,7 @@ module eb_regs #(
 
   // release 1.0
   localparam [3:0] VERSION_MAJOR = 4'd1;
-  localparam [3:0] VERSION_MINOR = 4'd0;
+  localparam [3:0] VERSION_MINOR = 4'd1;
 
   localparam [15:0] BUSY_LEVEL_DEFAULT = BUSY_LEVEL_BEATS[15:0];
   localparam [4:0] BUSY_QUEUE_DEFAULT = 5'd12;
