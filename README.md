@@ -6,8 +6,9 @@ identifies, calibrates and frames the samples of 240 channels (60 in the small
 build) at a fixed latency, and a triggered raw-sample readout ships a window of
 samples and results for every Level-1 accept.
 
-Release 1.0. The ID register reads version 1.0 (major 1,
-minor 0), and the `registers` test checks it.
+Release 1.1, which adds the per-bunch-position pedestal correction to
+release 1.0. The ID register reads version 1.1 (major 1, minor 1), and the
+`registers` test checks it.
 
 ```
  s_lane_data (16 lanes x 16 bit)
