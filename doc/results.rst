@@ -1162,6 +1162,23 @@ Known issues
        test can check against the specification, and the scope proof on
        ``eb_top`` gave no answer in 20 minutes (see Verification runs). It is
        the second of the two waived rows, and no proof shows it equivalent.
+   * - Table and learning timing left open
+     - A software table write lands somewhere between its handshake and its
+       response, so the model does not compare a filter output whose table
+       read falls in that window, nor a read-back that meets an install write
+       of the same entry. LEARN_STATUS, the learning counters, STICKY bit 7 and
+       the BUNCH bits may show the old or the new value in the windows that the
+       interface gives after a boundary, and the model leaves those bits open.
+       The order of an install and a software write of one entry in one
+       crossing is checked in the ``bunch_ped`` unit test only.
+   * - An eqy pass is not trusted alone
+     - eqy reported mutant m85 equivalent, and the sharpened ``timing`` test
+       then killed it. The cause in the proof step was not found. m46 is the only
+       row that eqy alone closes, and its reason does not rest on eqy.
+   * - Checker rule on abandoned installs in the chip only
+     - ``a_no_install_after_clear`` of ``eb_bunch_ped_checker`` runs only in the
+       chip testbench, because the unit test starts installs that the learning
+       engine never would.
    * - ``eb_reset_tree`` has no mutant row
      - The reset tree came after the first two draws, and the third draw only
        covers the seven files that those draws left without a row.
