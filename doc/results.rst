@@ -610,10 +610,10 @@ Macros of the bunch-position tables.
      - pass
      - pass
    * - ``eb_bunch_ped``
-     - 4,378 (1,193)
-     - 1,184
-     - 40.1 / 55.9
-     - 606.7 / 10.9
+     - 4,432 (1,208)
+     - 1,222
+     - 261.2 / 56.0
+     - 702.0 / 7.2
      - 0
      - 0
      - pass
@@ -655,10 +655,10 @@ Macros of the bunch-position tables.
      - pass
      - pass
    * - ``eb_slice``
-     - 40,861 (12,272)
-     - 8,367
-     - 5.3 / 19.0
-     - 576.2 / 5.7
+     - 41,718 (12,287)
+     - 8,432
+     - 246.5 / 43.7
+     - 678.4 / 13.4
      - 0
      - 0
      - pass
@@ -720,10 +720,15 @@ Macros of the bunch-position tables.
 
 Every unit routes with no unrouted net and no DRC violation, meets setup and
 hold at both corners, is proved equal to its RTL and leaves reset with every
-control output known. The worst setup slack at WC is 5.3 ps in ``eb_slice``,
-then 26.5 ps in ``eb_readout`` and 40.1 ps in ``eb_bunch_ped``. The worst
-hold slack at BC is 5.2 ps in ``eb_frame``, then 5.5 ps in ``eb_tag_chain``
-and 5.7 ps in ``eb_slice``. In the release run, before the correction,
+control output known. The worst setup slack at WC is 26.5 ps in
+``eb_readout``. The worst hold slack at BC is 5.2 ps in ``eb_frame``, then
+5.5 ps in ``eb_tag_chain`` and 7.2 ps in ``eb_bunch_ped``. The rows of
+``eb_bunch_ped`` and ``eb_slice`` come from a second run, after a fix in
+``eb_bunch_ped`` that keeps the installed bits of a boundary for the last
+channels of its crossing (15 registers more); before it they had 40.1 ps and
+5.3 ps of setup at WC and 10.9 ps and 5.7 ps of hold at BC, so the slice's
+margin moves by a few hundred picoseconds between layouts of nearly the same
+netlist. In the release run, before the correction,
 ``eb_slice`` had 104.0 ps of setup at WC and 1.7 ps of hold at BC, and
 ``eb_readout`` 117.6 ps of setup at WC.
 
@@ -1183,8 +1188,10 @@ Known issues
      - The reset tree came after the first two draws, and the third draw only
        covers the seven files that those draws left without a row.
    * - Thin layout margins
-     - ``eb_slice`` meets setup at WC with 5.3 ps, and hold at BC only with a
-       hold margin of 15 ps in repair (it missed by 3.3 ps with 5 ps).
+     - ``eb_slice`` meets hold at BC only with a hold margin of 15 ps in
+       repair (it missed by 3.3 ps with 5 ps), and its setup slack at WC was
+       5.3 ps in one layout and 246.5 ps in the next, of nearly the same
+       netlist.
        ``eb_frame`` meets hold at BC with 5.2 ps. ``eb_readout`` meets setup
        at WC with 26.5 ps, and only with a setup margin of 50 ps in repair
        (it missed by 35.4 ps without it). An RTL change in any of these units
