@@ -455,8 +455,12 @@ Implementation
 
 ``make synth`` synthesizes both builds at the ASAP7 slow corner with the RAM
 macros as black boxes. Both rows below come from one ``make synth`` on the RTL
-with the bunch-position correction (``eb_bunch_ped`` in every slice and
-``eb_bunch_learn`` once per chip). The area includes the macros. Each
+of release 1.1, with the bunch-position correction (``eb_bunch_ped`` in every
+slice and ``eb_bunch_learn`` once per chip). An earlier ``make synth``, before
+the boundary fix of ``eb_bunch_ped`` and the version change, met with 2.5 ps
+(large) and 2.6 ps (small), and the worst paths named below are from that
+run. In the last run the worst paths were the stage-4 adds of the filter
+(``corrected01_reg``, 17.6 ps, large) and ``sum234_reg`` (3.3 ps, small). The area includes the macros. Each
 fakeram7_2048x39 takes 3,387 um², so the 162 tables of the large build take
 548,690 um² and the 42 of the small build 142,253 um².
 
@@ -469,17 +473,17 @@ fakeram7_2048x39 takes 3,387 um², so the 162 tables of the large build take
      - Macros
      - Setup slack at 1,667 ps
    * - large
-     - 837,593 (230,669)
-     - 732,277 um²
+     - 830,660 (230,909)
+     - 731,797 um²
      - 162 fakeram7_2048x39, 8 fakeram7_256x256, 1 fakeram7_256x32,
        176 fakeregfile_128x64
-     - 2.5 ps (met), estimate of the layout by synthesis
+     - 17.6 ps (met), estimate of the layout by synthesis
    * - small
-     - 244,750 (71,089)
-     - 194,087 um²
+     - 248,367 (71,147)
+     - 194,292 um²
      - 42 fakeram7_2048x39, 2 fakeram7_256x256, 1 fakeram7_256x32,
        44 fakeregfile_128x64
-     - 2.6 ps (met), same estimate
+     - 3.3 ps (met), same estimate
 
 The correction adds 160 fakeram7_2048x39 to the large build (ten in each of
 16 slices) and 40 to the small one, and the learning engine two more in each.
