@@ -416,8 +416,12 @@ other work, builds not included:
 CI run time
 ~~~~~~~~~~~
 
-One ``.ci/run`` on a clean clone of the release RTL, with an empty ``HOME``,
-took 867 s (14 min 27 s) on this 8-core machine with no other work running.
+One ``.ci/run`` on a clean clone of release 1.1, with an empty ``HOME``, took
+1,190 s (19 min 50 s) on this 8-core machine with no other work running, and
+every goal passed: lint 4, test 125, test-second 50, elab 2, coverage 69
+(line and branch 100 %, 58 of 58 cover points), formal 15 and mutants 85
+checks, none failed. Its Python had SciPy from Debian's packages, installed
+by an earlier ``.ci/run`` through the fallback for a Python that refuses pip.
 The goals of ``make lint test test-second elab coverage formal mutants`` share
 one pool of job slots, so they overlap. Read from its log, each goal's last
 check ended this long after the checks started:
@@ -427,28 +431,27 @@ check ended this long after the checks started:
 
    * - Goal
      - Last check ended
-   * - ``lint``
-     - 35 s
    * - ``elab``
-     - 5 s
+     - 3 s
+   * - ``lint``
+     - 20 s
    * - ``test-second``
-     - 273 s
+     - 235 s
    * - ``formal``
-     - 630 s
+     - 610 s
    * - ``coverage``
-     - 789 s
-   * - ``test``
-     - 855 s
+     - 884 s
    * - ``mutants``
-     - 861 s
+     - 1,034 s
+   * - ``test``
+     - 1,183 s
 
-In that run two mutant rows (m14 and m15) failed because an edit of
-``eb_regs.v`` had moved their lines and their text is not unique in the file.
-Their line numbers now follow the edit, and both are killed again by
-``regs``. A second ``.ci/run`` on a clean clone, with the code of this release, passed
-every goal (67 mutant rows among them) in 1,037 s, while another run of the
-same checks shared the machine for most of that time. The run before the
-shared pool took 2,488 s.
+The longest single test is ``efficiency_bunch_large`` (286 s in that run). The
+release 1.0 code took 867 s in the same way, before the bunch-position tests
+and the fourth mutant draw were added. The run before that one stopped after
+712 s on a CI machine with a full disk, because every mutant copy kept its
+compiled model; ``dv/mutants/run.sh`` now deletes those files once a row's
+outcome is written.
 
 Implementation
 --------------

@@ -108,7 +108,7 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Efficiency, unsaturated, train baseline | at least 99.5 % | with the learned correction 99.932 % (small), 99.933 % (large); without it 87.907 % and 88.578 % | `make test` (`efficiency_bunch_*`) |
 | Efficiency, saturated | at least 99 % | 99.485 % (small), 99.470 % (large) | `make test` (`efficiency_sat_*`) |
 | Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds (large 17.6 ps, small 3.3 ps); all 17 units laid out one by one with the per-unit targets of `make pnr` (the whole `make pnr` not run on this RTL), routed with no DRC violation and met at both corners (worst 26.5 ps setup at WC in `eb_readout`, 5.2 ps hold at BC in `eb_frame`), each proved equal to its RTL, every reset run passing | `make synth`, `make pnr` |
-| Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 42 of 42 cover points hit | `make coverage` |
+| Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 58 of 58 cover points hit (five line and branch exclusions, each with its reason) | `make coverage` |
 | Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved; the readout order without a bound in two halves that meet at the descriptor FIFO; 15 checks pass | `make formal` |
 | Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 85 rows in four draws: 72 killed, 11 proved equivalent, 2 waived | `make mutants` |
 
