@@ -735,7 +735,8 @@ control output known. The worst setup slack at WC is 26.5 ps in
 channels of its crossing (15 registers more); before it they had 40.1 ps and
 5.3 ps of setup at WC and 10.9 ps and 5.7 ps of hold at BC, so the slice's
 margin moves by a few hundred picoseconds between layouts of nearly the same
-netlist. In the release run, before the correction,
+netlist. The ``eb_regs`` row predates the change of its version constant
+from 1.0 to 1.1 and was not run again. In the release run, before the correction,
 ``eb_slice`` had 104.0 ps of setup at WC and 1.7 ps of hold at BC, and
 ``eb_readout`` 117.6 ps of setup at WC.
 
