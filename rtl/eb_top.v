@@ -465,29 +465,19 @@ module eb_top #(
 
   // Learning samples and setup reports of the slices are zero except in the
   // one slice concerned, so they are ORed. The engine registers them.
-  reg learn_strobe_any;
+  wire learn_strobe_any = |slice_learn_strobe;
+  wire learn_taint_any = |slice_learn_taint;
+  wire gate_changed_any = |slice_gate_changed;
+  wire install_changed_any = |slice_install_changed;
+  wire table_ack_any = |slice_table_ack;
   reg [`EB_CORR_W-1:0] learn_s_any;
-  reg learn_taint_any;
-  reg gate_changed_any;
-  reg install_changed_any;
-  reg table_ack_any;
   reg [`EB_CORR_W-1:0] table_rdata_any;
 
   always @(*) begin
-    learn_strobe_any = 1'b0;
     learn_s_any = {`EB_CORR_W{1'b0}};
-    learn_taint_any = 1'b0;
-    gate_changed_any = 1'b0;
-    install_changed_any = 1'b0;
-    table_ack_any = 1'b0;
     table_rdata_any = {`EB_CORR_W{1'b0}};
     for (slice = 0; slice < NUM_SLICES; slice = slice + 1) begin
-      learn_strobe_any = learn_strobe_any | slice_learn_strobe[slice];
       learn_s_any = learn_s_any | slice_learn_s[slice*`EB_CORR_W+:`EB_CORR_W];
-      learn_taint_any = learn_taint_any | slice_learn_taint[slice];
-      gate_changed_any = gate_changed_any | slice_gate_changed[slice];
-      install_changed_any = install_changed_any | slice_install_changed[slice];
-      table_ack_any = table_ack_any | slice_table_ack[slice];
       table_rdata_any = table_rdata_any | slice_table_rdata[slice*`EB_CORR_W+:`EB_CORR_W];
     end
   end
