@@ -203,6 +203,95 @@ at offset 79 to the chip-level units. In a given cycle every slice presents the
 same channel slot ``c``, so the chip units see global channels ``15s + c`` for
 all ``s`` together.
 
+Coefficient sets
+----------------
+
+The train position, the set and the settled flag are made once, in
+``eb_timing``, and ride the timing tag. Only ``eb_fir`` reads the set for the
+data, ``eb_readout`` keeps it for the event header, and ``eb_bunch_learn``
+reads the settled flag.
+
+.. list-table:: Tag fields of the coefficient sets
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``EB_TAG_SET``
+     - set of the crossing of the tag (0 to 3)
+   * - ``EB_TAG_SETTLED``
+     - positions settled at the crossing of the tag
+   * - ``EB_TAG_SETS_ON``
+     - a limit in force for the crossing of the tag is nonzero
+   * - ``EB_TAG_RESTART``
+     - positions restart at this boundary: crossing numbers realigned, a new
+       orbit length, or a new set map (rule 1 of the correction)
+
+Position and set
+~~~~~~~~~~~~~~~~
+
+The empty bit of a crossing 0 comes straight from the pattern RAM output in
+phase 0, so ``eb_timing`` does not put an increment and three compares behind
+it. At every crossing start it registers the position that the new crossing
+will have if it is filled, ``min(255, p + 1)`` of the crossing that ends, and the
+set of that position under the limits in force for the new crossing (the
+shadow limits when the commit happens at this start, else the active ones).
+The tag then shows ``p = 0`` and set 0 when the empty bit is set and the
+registered values otherwise, which is one gate behind the empty bit. The
+crossing that ends has its own position at that point from the same two
+registers and its empty bit, which is then a register. Reset loads position 1
+and set 0, the values that follow an empty crossing under zero limits.
+
+The settled flag is a register cleared at a crossing start that is a
+disruption (reset, realignment, new orbit length, pattern commit) and set at a
+crossing start when the crossing that ends had ``p`` of 0 or 255. A pattern
+commit is found by a flag set by every completed write of the pattern port and
+cleared by the commit.
+
+Filter
+~~~~~~
+
+``eb_fir`` computes ``y[n]`` when ``d[n+2]`` arrives at offset 24, so the set
+it needs is that of the tag two crossings older, at tap 54. The unit reads the
+set one cycle earlier, at tap 53 with the phase and commit of tap 23, and
+registers the coefficients of that set for the coming channel. The tap
+registers then take the preselected coefficients, so the multiply has the same
+timing as with one set. The shadow and active copies are separate arrays of
+four sets, 3,060 bits each per slice with the drop counts. A commit at
+``B`` loads the active copy of all four sets of channel ``c`` together, at the
+same cycle as before.
+
+Configuration bus for the set blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The channel blocks use all 16 words, so the set blocks come over two more
+strobes of the configuration bus, ``cfg_set_write`` and ``cfg_set_read``, with
+the same address, data and strobes. For them ``cfg_addr`` holds the slice in
+11:8, the channel in 7:4, the set in 3:2 and the word of the set in 1:0
+(``EB_SET_WORD_*``). ``eb_regs`` never raises ``cfg_set_*`` and ``cfg_*`` in one
+cycle, and only ``eb_fir`` decodes ``cfg_set_*``. Read data return on
+``cfg_rdata`` with the usual latency.
+
+Set ring of the readout
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``eb_readout`` keeps 128 two-bit entries in flip-flops, addressed by the low
+seven bits of the index, written at offset 24 of channel 0 of every crossing
+with the set of ``tag_24``, in the same cycle that the first sample word of
+that crossing enters the pipeline memory. The copy engine reads the entry of
+the central index for an event with records, so the ring is checked by the
+same age and never-written rules as the rows, and the output stage puts it in
+header beat 1.
+
+Learning
+~~~~~~~~
+
+``eb_bunch_learn`` decides a gate start at its boundary point from the tag of
+crossing ``B``. When ``EB_TAG_SETS_ON`` is set and ``EB_TAG_SETTLED`` is clear,
+no gate starts there. ``EB_TAG_RESTART`` is the bit that was the crossing
+renumber bit and keeps its meaning for the correction, with the set-map restart
+added in ``eb_timing``. ``eb_fir`` reports a change of any set as a setup
+change of the channel.
+
 Bunch-position correction
 -------------------------
 

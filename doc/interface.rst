@@ -410,6 +410,9 @@ by ``drop`` (0 to 15), which gives ``s[n]``, corrected for the bunch position
 (see Bunch-position correction) and clipped to 0..65535. So ``s[n]`` equals
 ``scipy.signal.lfilter([a0, a1, a2, a3, a4], 1, d)[n + 2]`` shifted by
 ``drop``, and with no correction applied ``y[n] = clip(s[n], 0, 65535)``.
+The coefficients ``a0`` to ``a4`` are those of the coefficient set of crossing
+``n`` (see Coefficient sets). The drop count is one per channel and serves
+every set.
 The filter also passes ``m5[n]``, set when any of ``mask[n-2]`` to ``mask[n+2]``
 is set.
 
@@ -556,13 +559,15 @@ the last crossing of the orbit, was forced by a BCR or is the first crossing
 after reset) the bits that hold for
 ``y[B]``, ``y[B+1]`` and on are decided as follows:
 
-#. Every installed bit is cleared when the crossing numbers restart at ``B``:
-   a BCR realigned the crossing counter to make ``B`` (the first BCR after reset
+#. Every installed bit is cleared when the positions restart at ``B``: a BCR
+   realigned the crossing counter to make ``B`` (the first BCR after reset
    when it changes the phase or crossing, or a later BCR that sets the crossing
-   error flag), or a commit at ``B`` changes the orbit length.
+   error flag), a commit at ``B`` changes the orbit length, or a commit at
+   ``B`` changes the set map (see Coefficient sets, Restart of the set map).
 #. The installed bit of channel ``c`` is cleared when a commit at ``B`` changes
-   any of the channel's coefficients ``a0`` to ``a4``, its drop count, its coarse
-   delay or its pedestal set-up (``PED_CONFIG`` or a committed ``PED_LOAD``).
+   any of the channel's coefficients ``a0`` to ``a4`` of any of its four sets,
+   its drop count, its coarse delay or its pedestal set-up (``PED_CONFIG`` or a
+   committed ``PED_LOAD``).
    A commit that writes the values already in force changes nothing, except
    that a committed ``PED_LOAD`` always counts as a change.
 #. Otherwise the installed bit is set when a learning install of the channel
@@ -611,6 +616,13 @@ The install orbit of one gate is the first orbit of the next gate, which
 starts at the same boundary with the next channel, so learning has no gap. With
 a single mask bit set the engine relearns the same channel while it installs.
 
+While any limit of the set map in force for ``y[B]`` is nonzero, a gate starts
+at ``B`` only when the positions are settled at ``B`` (see Coefficient sets,
+Settled positions). At a boundary that is not settled no gate starts, the
+engine keeps the channel it would have started with, and an install orbit that
+begins there still runs. With every limit zero the settled flag is not looked
+at.
+
 The engine looks at ``LEARN_CONFIG`` and ``LEARN_MASK`` once per boundary ``B``,
 with the values written by AXI4-Lite handshakes that completed in cycle
 ``T0(B) + 40`` or earlier.
@@ -629,7 +641,7 @@ gate then starts with the next channel at the boundary named in the table.
    * - Condition
      - Window
      - Next gate starts at
-   * - Crossing numbers restart (rule 1 above)
+   * - Positions restart (rule 1 above)
      - any boundary after ``G``, up to the one that ends the install orbit
      - that boundary
    * - Setup of ``g`` changed (rule 2 above)
@@ -645,7 +657,7 @@ gate then starts with the next channel at the boundary named in the table.
      - boundaries after ``G``, up to the one that ends the gate
      - that boundary (the engine idles if none is left)
 
-A boundary at which crossing numbers restart discards both a gate that is
+A boundary at which positions restart discards both a gate that is
 installing and the gate that started with its install orbit, so it can count two
 discards. A gate whose first orbit starts at such a boundary is not discarded
 by it. An install orbit is never stopped by the mask or enable bits, and the
@@ -694,6 +706,121 @@ done first and the software value lands last.
 The install command arms setting the installed bit (write 1 to
 ``BUNCH.install``). It reads 1 while armed and is consumed by the next commit,
 where rule 3 applies.
+
+Coefficient sets
+----------------
+
+The filter that best separates a pulse from pile-up depends on how far the
+crossing sits inside its bunch train. Each channel therefore has four sets of
+the five coefficients ``a0`` to ``a4``, and every crossing selects one set for
+all channels from its position in the train.
+
+Train position
+~~~~~~~~~~~~~~
+
+Every crossing ``n`` gets a train position ``p[n]`` (0 to 255) when the timing
+unit starts it:
+
+* ``p[n] = 0`` when crossing ``n`` is empty in the active bunch pattern (the
+  empty bit that its frame header carries),
+* otherwise ``p[n] = min(255, p[n-1] + 1)``.
+
+Here ``n-1`` is the crossing that the timing unit started just before ``n``,
+across orbit wraps, pattern commits and BCRs, so a train that runs through
+crossing 0 counts on from the tail of the previous orbit. The crossing cut
+short by the first BCR after reset counts as one crossing. After reset the
+crossing before the first one counts as empty, so the first crossing after reset
+has ``p = 1`` unless it is empty itself. During the clear of the bunch pattern
+after reset every crossing reads as filled, so ``p`` climbs from 1.
+
+Set map
+~~~~~~~
+
+The set map is ``SET_LIMITS``, three 8-bit limits ``L1``, ``L2`` and ``L3``, a
+shadow register (reset value 0). The set of crossing ``n`` is
+
+* 1 when ``1 <= p[n] <= L1``, else
+* 2 when ``1 <= p[n] <= L2``, else
+* 3 when ``1 <= p[n] <= L3``, else
+* 0.
+
+Empty crossings, crossings deeper in a train than every limit, and every
+crossing while all limits are zero use set 0, whose coefficients are the
+``COEF01``, ``COEF23`` and ``COEF4`` words of the channel block. Limits out of
+order still give one set: with ``L1 = 10``, ``L2 = 4`` and ``L3 = 20``,
+positions 1 to 10 use set 1, 11 to 20 set 3, and set 2 is never used. The set of
+crossing ``n`` is fixed when the timing unit starts ``n``, with the limits in
+force for crossing ``n``.
+
+For example, with ``L1 = 2``, ``L2 = 5`` and ``L3 = 0`` and a train of eight
+filled crossings after an empty one, the positions are 0, 1, 2, 3, 4, 5, 6, 7,
+8 and the sets 0, 1, 1, 2, 2, 2, 0, 0, 0.
+
+Where the set acts
+~~~~~~~~~~~~~~~~~~
+
+The set of crossing ``n`` selects the coefficients of ``y[n]`` for every
+channel, so ``y[n-1]`` and ``y[n]`` may come from different filters and the
+peak test of ``n`` compares them as they are. Nothing else uses the set: the
+drop count, the correction, the identification and the calibration are those
+of the channel. The readout event header carries the set of the central
+crossing (see Event format).
+
+Set coefficients commit like the coefficients of set 0: a commit at ``B``
+gives the new values of every set to ``y[B-2]`` onward. A commit that changes
+``SET_LIMITS`` gives the new limits to the crossings from ``B`` on. So around a
+limits commit at ``B``:
+
+* ``y[B-3]`` and earlier use the old set map and the old coefficient values,
+* ``y[B-2]`` and ``y[B-1]`` use the sets of the old map with the coefficient
+  values committed at ``B``,
+* ``y[B]`` and later use the new map and the new values.
+
+A pattern commit at ``B`` changes the empty bits from crossing ``B`` on, so the
+positions of ``B`` and later follow the new pattern from ``p[B-1]``.
+
+Settled positions
+~~~~~~~~~~~~~~~~~
+
+The positions of an orbit repeat in the next orbit only once their count no
+longer depends on what came before the last disruption. A disruption at a
+boundary ``D`` is any of these:
+
+* the first crossing after reset,
+* a BCR that realigns the crossing counter to make ``D`` (rule 1 of the
+  Correction section),
+* a commit at ``D`` that changes the orbit length,
+* a commit at ``D`` that follows a write to the bunch pattern (a pattern
+  commit). A write is any completed ``BUNCH_PATTERN`` write handshake since the
+  previous commit, whatever its data.
+
+The positions are settled at crossing ``n`` when a crossing ``x`` with
+``p[x] = 0`` or ``p[x] = 255`` has been started since the last disruption
+``D``, with ``D <= x < n``. So a disruption boundary is never settled, and after
+reset, with an empty first crossing, the positions are settled from the second
+crossing on. A pattern without empty crossings is settled 255 crossings after
+the disruption.
+
+Only the learning engine uses the settled flag (see Learning).
+``LEARN_STATUS.settled`` shows it for the last boundary that the engine looked
+at.
+
+Restart of the set map
+~~~~~~~~~~~~~~~~~~~~~~
+
+A commit at ``B`` restarts the positions for the correction (rule 1 of the
+Correction section) when it changes ``SET_LIMITS``, or when it is a pattern
+commit and any limit in force from ``B`` on is nonzero. A commit that writes
+the limits already in force does not change them. A pattern commit while every
+limit stays zero does not restart them.
+
+Set coefficient registers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The coefficients of sets 1 to 3 sit in a block of their own for each channel,
+at ``0x8000 + 0x400*s + 0x40*c + 0x10*k + 4*w`` for set ``k`` (1 to 3) of
+channel ``c`` (0 to 14) of slice ``s`` (see Register map). After reset every
+set holds the coefficients of set 0 after reset (``a2 = 1``, the others 0).
 
 Output frames
 -------------
@@ -780,8 +907,10 @@ Each function switches at a fixed crossing:
      - sample word of crossing ``B``
    * - saturation code, saturation thresholds, veto (saturation)
      - samples ``raw[B]``, starts at ``s >= B``
-   * - coefficients and drop
+   * - coefficients of every set, and drop
      - ``y[B-2]`` (its newest sample is ``d[B]``)
+   * - set map (``SET_LIMITS``)
+     - the set of crossing ``B``, so ``y[B]``
    * - peak threshold
      - ``peak[B-1]`` (its newest input is ``y[B]``)
    * - calibration, noise cut
@@ -804,6 +933,7 @@ reproduces them exactly:
 
 * ``y[B-2]`` and ``y[B-1]`` use the new coefficients on samples ``d[B-4]`` to
   ``d[B-1]`` taken with the old pedestal, and ``d[B]`` onward with the new.
+  They keep the sets of the old set map (see Coefficient sets).
 * ``peak[B-1]`` applies the new threshold to ``y[B-1]`` and compares it with
   ``y[B-2]`` and ``y[B]``.
 * The decision of ``B`` uses ``peak[B]`` and ``sat`` flags computed partly under
@@ -962,7 +1092,7 @@ halfwords.
    * - 63:56
      - 0xEB
    * - 55:48
-     - format version, 0x01
+     - format version, 0x02
    * - 47:40
      - ECR count
    * - 39:16
@@ -991,8 +1121,10 @@ halfwords.
      - readout latency ``L``
    * - 39:32
      - event flags
-   * - 31:28
+   * - 31:30
      - zero
+   * - 29:28
+     - coefficient set of the central crossing (zero for an empty event)
    * - 27:16
      - index of the central crossing (zero for an empty event)
    * - 15:0
@@ -1015,6 +1147,10 @@ halfwords.
      - zero suppression applied (events with records only)
    * - 5
      - empty event (no records)
+
+The set of the central crossing is kept beside the pipeline memory, written
+with the sample words of that crossing, so it is as intact as the rows of the
+window. Format version 0x01 had zero in bits 29:28.
 
 The records follow in global channel order. A record is the ``W`` sample words of
 crossings ``central - P`` onward, oldest first, then the result word of the
@@ -1247,9 +1383,10 @@ once.
    * - 0x0074
      - LEARN_STATUS
      - RO
-     - 0 a gate is collecting, 1 an install orbit runs, 15:8 channel ``g`` of
-       the collecting gate, 27:16 orbit within that gate (0 for the first);
-       15:8 and 27:16 read 0 while no gate collects
+     - 0 a gate is collecting, 1 an install orbit runs, 2 settled (positions
+       settled at the last boundary), 15:8 channel ``g`` of the collecting
+       gate, 27:16 orbit within that gate (0 for the first); 15:8 and 27:16
+       read 0 while no gate collects
    * - 0x0078
      - INSTALL_COUNT
      - RO
@@ -1266,6 +1403,10 @@ once.
      - TABLE_DATA
      - RW
      - 12:0 correction of entry ``(g, x)``, read sign-extended to 31:0
+   * - 0x0088
+     - SET_LIMITS
+     - RW shadow
+     - 7:0 ``L1`` (0), 15:8 ``L2`` (0), 23:16 ``L3`` (0)
    * - 0x00A0 + 4w
      - LEARN_MASK
      - RW live
@@ -1280,6 +1421,11 @@ once.
      - RATE
      - RO
      - 15:0 count of channel ``g`` in the last gate
+   * - 0x8000 + 0x400*s + 0x40*c + 0x10*k + 4*w
+     - SET_COEF
+     - RW shadow
+     - coefficients of set ``k`` (1 to 3) of channel ``c`` of slice ``s``,
+       see Coefficient-set blocks
 
 READOUT_CONFIG values act as follows: a window of 0 acts as 1, pre-samples
 above ``W - 1`` act as ``W - 1``, and a latency outside 16 to 80 acts as the
@@ -1402,6 +1548,34 @@ block. Addresses of slices that the build does not have answer SLVERR.
      - WO
      - 15:0 playback word
 
+Coefficient-set blocks
+~~~~~~~~~~~~~~~~~~~~~~
+
+Channel ``c`` of slice ``s`` has a block of 16 words at
+``0x8000 + 0x400*s + 0x40*c``, with the words of set ``k`` at word ``4k`` to
+``4k+2``. Words 0 to 3, word ``4k+3``, channel slot 15 and slices that the build
+does not have answer SLVERR.
+
+.. list-table:: Coefficient-set block, set ``k`` = 1 to 3
+   :header-rows: 1
+
+   * - Word
+     - Name
+     - Access
+     - Fields (default)
+   * - ``4k``
+     - SET_COEF01
+     - RW shadow
+     - 9:0 ``a0`` (0), 25:16 ``a1`` (0)
+   * - ``4k+1``
+     - SET_COEF23
+     - RW shadow
+     - 9:0 ``a2`` (1), 25:16 ``a3`` (0)
+   * - ``4k+2``
+     - SET_COEF4
+     - RW shadow
+     - 9:0 ``a4`` (0); the drop count stays in ``COEF4`` of the channel block
+
 Meeting requests
 ----------------
 
@@ -1452,6 +1626,11 @@ Meeting requests
      - cleared
    * - ``LEARN_CONFIG`` or ``LEARN_MASK`` write near a boundary ``B``
      - seen at ``B`` when its handshake is in cycle ``T0(B) + 40`` or earlier
+   * - Limits commit and set-coefficient commit at one boundary
+     - ``y[B-2]`` and ``y[B-1]`` take the new values of their old sets,
+       ``y[B]`` on the new sets with the new values
+   * - Pattern commit while a limit is nonzero, and a gate or install running
+     - positions restart: both discarded, every installed bit cleared
    * - Bunch-pattern access in the last crossing of an orbit
      - from phase 8 of the last crossing the access waits for the boundary,
        so an access never straddles a bank swap

@@ -114,7 +114,7 @@ module eb_bunch_learn #(
   wire [PHASE_W-1:0] phase = tag_62[`EB_TAG_PHASE];
   wire [CROSSING_W-1:0] crossing = tag_62[`EB_TAG_CROSSING];
   wire tag_valid = tag_62[`EB_TAG_VALID];
-  wire renumber = tag_62[`EB_TAG_RENUMBER];
+  wire renumber = tag_62[`EB_TAG_RESTART];
   wire boundary = tag_valid && tag_62[`EB_TAG_ORBIT_START] && (phase == {PHASE_W{1'b0}});
   wire rmw_now = tag_valid && (phase == LAST_PHASE);
   wire start_now = tag_valid && (phase == START_PHASE);
@@ -163,7 +163,7 @@ module eb_bunch_learn #(
         snap_enable_reg <= learn_enable;
         snap_k_reg <= k_limited;
         snap_mask_reg <= learn_mask;
-        snap_renumber_reg <= tag_41[`EB_TAG_RENUMBER];
+        snap_renumber_reg <= tag_41[`EB_TAG_RESTART];
       end
       if (copy_now) begin
         dec_enable_reg <= snap_enable_reg;

@@ -112,7 +112,7 @@ module eb_bunch_ped #(
   // tag fields
   wire boundary_valid = tag_50[`EB_TAG_VALID] && tag_50[`EB_TAG_ORBIT_START] &&
       (tag_50[`EB_TAG_PHASE] == {PHASE_W{1'b0}});
-  wire boundary_renumber = tag_50[`EB_TAG_RENUMBER];
+  wire boundary_renumber = tag_50[`EB_TAG_RESTART];
   wire boundary_commit = tag_50[`EB_TAG_COMMIT];
 
   // Port commands are registered, so the columns decide one cycle ahead, from

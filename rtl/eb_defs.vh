@@ -52,6 +52,17 @@
 `define EB_BUNCH_INSTALL     1
 `define EB_BUNCH_INSTALLED   8
 
+// Coefficient sets by train position
+`define EB_SETS              4
+`define EB_SET_W             2
+`define EB_POSITION_W        8
+`define EB_POSITION_MAX      8'd255
+`define EB_LIMIT_W           8
+`define EB_LIMIT1            7:0
+`define EB_LIMIT2            15:8
+`define EB_LIMIT3            23:16
+`define EB_LIMITS_W          24
+
 // Pedestal tracker fixed point
 `define EB_PED_FRAC_W        8
 `define EB_PED_AVG_W         22
@@ -87,7 +98,7 @@
 `define EB_RESULT_SPARE      15
 
 // Timing tag, one per crossing, advanced one cycle per stage by the shared chain
-`define EB_TAG_W             35
+`define EB_TAG_W             39
 `define EB_TAG_PHASE         3:0
 `define EB_TAG_CROSSING      15:4
 `define EB_TAG_INDEX         27:16
@@ -97,7 +108,10 @@
 `define EB_TAG_TEST_PULSE    31
 `define EB_TAG_SYNC          32
 `define EB_TAG_VALID         33
-`define EB_TAG_RENUMBER      34
+`define EB_TAG_RESTART       34
+`define EB_TAG_SET           36:35
+`define EB_TAG_SETTLED       37
+`define EB_TAG_SETS_ON       38
 
 // Pipeline offsets in cycles after the nominal arrival of word (n, c)
 `define EB_OFF_ALIGN_OUT     22
@@ -167,6 +181,13 @@
 `define EB_WORD_BUNCH        4'd14
 `define EB_WORD_CH_STATUS    4'd15
 
+// Coefficient-set block: word {set, field}, set 1 to 3
+`define EB_SET_WORD_SET      3:2
+`define EB_SET_WORD_FIELD    1:0
+`define EB_SET_FIELD_COEF01  2'd0
+`define EB_SET_FIELD_COEF23  2'd1
+`define EB_SET_FIELD_COEF4   2'd2
+
 `define EB_WORD_LANE_STATUS  4'd0
 `define EB_WORD_LANE_ERRORS  4'd1
 `define EB_WORD_LANE_STICKY  4'd2
@@ -183,7 +204,7 @@
 `define EB_PIPE_DEPTH        128
 `define EB_RUN_COUNT_W       16
 `define EB_EVENT_MARKER      8'hEB
-`define EB_EVENT_VERSION     8'h01
+`define EB_EVENT_VERSION     8'h02
 `define EB_TRAILER_MARKER    8'hE0
 `define EB_EVFLAG_OVERFLOW   0
 `define EB_EVFLAG_DATA_LOST  1
@@ -191,6 +212,7 @@
 `define EB_EVFLAG_TEST_PULSE 3
 `define EB_EVFLAG_ZS         4
 `define EB_EVFLAG_EMPTY      5
+`define EB_HEADER1_SET       29:28
 
 // AXI responses
 `define EB_RESP_OKAY         2'b00

@@ -291,7 +291,7 @@ module eb_timing (
   assign tag_out[`EB_TAG_TEST_PULSE] = tp_flag;
   assign tag_out[`EB_TAG_SYNC] = sync_reg;
   assign tag_out[`EB_TAG_VALID] = rst_n;
-  assign tag_out[`EB_TAG_RENUMBER] = renumber_reg;
+  assign tag_out[`EB_TAG_RESTART] = renumber_reg;
 
   // The framing loads its output words a cycle ahead, paced by this phase.
   assign phase_next = next_phase;

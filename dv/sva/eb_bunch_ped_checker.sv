@@ -102,7 +102,7 @@ module eb_bunch_ped_checker #(
   // boundary point, offset 50 of channel 0
   wire boundary = (tag_50[`EB_TAG_VALID] && tag_50[`EB_TAG_ORBIT_START] &&
       tag_50[`EB_TAG_PHASE] == 4'd0) === 1'b1;
-  wire renumber = tag_50[`EB_TAG_RENUMBER];
+  wire renumber = tag_50[`EB_TAG_RESTART];
   wire commit = tag_50[`EB_TAG_COMMIT];
 
   // setup reports since the last boundary point

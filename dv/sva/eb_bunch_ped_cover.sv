@@ -39,7 +39,7 @@ module eb_bunch_ped_cover (
 
   wire boundary = tag_50[`EB_TAG_VALID] && tag_50[`EB_TAG_ORBIT_START] &&
       tag_50[`EB_TAG_PHASE] == 4'd0;
-  wire renumber = tag_50[`EB_TAG_RENUMBER];
+  wire renumber = tag_50[`EB_TAG_RESTART];
   wire commit = tag_50[`EB_TAG_COMMIT];
 
   // boundary points that set, and a set that loses to a clear

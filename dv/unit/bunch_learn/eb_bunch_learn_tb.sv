@@ -141,7 +141,7 @@ module eb_bunch_learn_tb #(
     tag[`EB_TAG_ORBIT_START] = gen_start;
     tag[`EB_TAG_SYNC] = 1'b1;
     tag[`EB_TAG_VALID] = 1'b1;
-    tag[`EB_TAG_RENUMBER] = gen_renumber;
+    tag[`EB_TAG_RESTART] = gen_renumber;
     return tag;
   endfunction
 
@@ -581,7 +581,7 @@ module eb_bunch_learn_tb #(
 
       tag = tag_at(now - OFF_SNAPSHOT);
       if (is_boundary(tag))
-        model_boundary(now - OFF_SNAPSHOT, serial_at(now - OFF_SNAPSHOT), tag[`EB_TAG_RENUMBER]);
+        model_boundary(now - OFF_SNAPSHOT, serial_at(now - OFF_SNAPSHOT), tag[`EB_TAG_RESTART]);
       tag = tag_at(now - OFF_LEARN);
       if (tag[`EB_TAG_VALID] && tag[`EB_TAG_PHASE] == 0)
         model_crossing(now - OFF_LEARN, serial_at(now - OFF_LEARN), tag[`EB_TAG_CROSSING]);

@@ -280,7 +280,7 @@ module eb_bunch_ped_tb;
     tag[`EB_TAG_COMMIT] = commit;
     tag[`EB_TAG_SYNC] = 1'b1;
     tag[`EB_TAG_VALID] = 1'b1;
-    tag[`EB_TAG_RENUMBER] = renumber;
+    tag[`EB_TAG_RESTART] = renumber;
     return tag;
   endfunction
 

@@ -376,8 +376,8 @@ module eb_timing_tb;
         if (tp_fire) fires_seen++;
         check(tag[`EB_TAG_TEST_PULSE] == tp_crossing_now(), "test-pulse bit");
         check(tag[`EB_TAG_SYNC] == m_sync, "sync bit");
-        check(tag[`EB_TAG_RENUMBER] == m_renumber, $sformatf(
-              "renumber bit %0d", tag[`EB_TAG_RENUMBER]));
+        check(tag[`EB_TAG_RESTART] == m_renumber, $sformatf(
+              "renumber bit %0d", tag[`EB_TAG_RESTART]));
         check(synchronized == m_sync, "synchronized");
         check(phase_error == m_phase_error, "phase error pulse");
         check(crossing_error == m_crossing_error, "crossing error pulse");
