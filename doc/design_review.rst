@@ -5,7 +5,8 @@ The plan was reviewed before any design work, against the requirements, by
 reviewers who had no part in it. A second review of the plan added cases 15 to
 18, and a review of the reworked overflow rule of the readout added cases 19 to
 30. Case R15 was added when the reset was given a register tree, and a review of
-the bunch-position correction added cases R16 to R19. Each row
+the bunch-position correction added cases R16 to R19, and a review of the
+coefficient sets switched by train position added cases R20 to R23. Each row
 gives the failing case, its severity, the fix that is now in the
 specification, and the test or run that covers it. Every test named here is in the suite.
 
@@ -172,6 +173,46 @@ specification, and the test or run that covers it. Every test named here is in t
      - A test-pulse crossing or playback on the slice during the gate discards
        it.
      - ``bunch_taint``
+   * - R20
+     - Orbit of 16 crossings with crossings 14, 15, 0 and 1 filled. In steady
+       state crossings 0 and 1 have positions 3 and 4. A BCR realigns at an
+       empty crossing, the new crossings 0 and 1 get positions 1 and 2 in
+       another set, and a gate that starts at once learns means of one set for
+       crossings of another. An orbit-length commit, a reset and a pattern
+       without empty crossings do the same.
+     - medium
+     - Positions are settled once a crossing with position 0 or 255 has passed
+       since the last reset, realignment, orbit-length or pattern commit.
+       While any limit is nonzero a gate starts only at a settled boundary.
+     - ``timing``, ``learn_engine``, ``sets_settle_gate``
+   * - R21
+     - Crossing n-1 uses set 0 and crossing n, the first of a train, set 1.
+       The peak test compares outputs of two filters, so the decision windows
+       of n-1 and n overlap or leave a gap, and a pulse there has two right
+       crossings or none when each window is worked out as if its neighbours
+       used the same set.
+     - medium
+     - The right crossing is the one the noise-free model identifies with the
+       sets actually assigned. Pulses next to a set change are printed as a
+       bin of their own.
+     - ``efficiency_sets_*``
+   * - R22
+     - Channel 7 is installed and applying while channel 30 learns. A commit
+       changes the set-1 coefficients of channel 7, which keeps subtracting a
+       mean learned with the old filter until its next turn, up to 5.5 s at
+       k = 8.
+     - medium
+     - A change of any set's coefficients is a setup change of the channel.
+     - ``fir``, ``sets_setup_installed``
+   * - R23
+     - The event header was to carry the set of the accepted crossing, which
+       describes no sample in the event, and the set of the central crossing,
+       made R crossings earlier, lives only on the tag.
+     - low
+     - The header carries the set of the central crossing, kept in a ring of
+       128 two-bit entries beside the pipeline memory and covered by the same
+       overwrite and never-written checks as the rows.
+     - ``readout``, ``sets_ring_overwrite``
    * - 15
      - With the run FIFO full, an accept enters the queue behind the newest run
        and the next overflow extends that run, so one event is duplicated and
