@@ -4,7 +4,8 @@
 // means to the slices as install writes. At every orbit boundary it decides,
 // from its snapshot of the learning registers, the tag and the slices'
 // reports, whether the gates go on, install or are discarded, and which
-// channel comes next.
+// channel comes next. While the coefficient sets are on and the train
+// positions have not settled, no gate starts.
 `include "eb_defs.vh"
 
 module eb_bunch_learn #(
@@ -12,7 +13,8 @@ module eb_bunch_learn #(
 ) (
     input  wire                                         clk,
     input  wire                                         rst_n,
-    // only the phase, crossing, orbit-start, renumber and valid fields are used
+    // only the phase, crossing, orbit-start, restart, valid and set-state
+    // fields are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                        `EB_TAG_W-1:0] tag_41,
     input  wire [                        `EB_TAG_W-1:0] tag_62,
@@ -43,6 +45,7 @@ module eb_bunch_learn #(
     output wire                                         learn_installing,
     output wire [                  `EB_CHANNEL_G_W-1:0] learn_status_channel,
     output wire [                                 11:0] learn_status_orbit,
+    output wire                                         learn_settled,
     output wire [                                 31:0] install_count,
     output wire [                                 31:0] discard_count,
     output wire                                         learn_discard
@@ -115,6 +118,8 @@ module eb_bunch_learn #(
   wire [CROSSING_W-1:0] crossing = tag_62[`EB_TAG_CROSSING];
   wire tag_valid = tag_62[`EB_TAG_VALID];
   wire renumber = tag_62[`EB_TAG_RESTART];
+  wire settled = tag_62[`EB_TAG_SETTLED];
+  wire start_held = tag_62[`EB_TAG_SETS_ON] && !settled;
   wire boundary = tag_valid && tag_62[`EB_TAG_ORBIT_START] && (phase == {PHASE_W{1'b0}});
   wire rmw_now = tag_valid && (phase == LAST_PHASE);
   wire start_now = tag_valid && (phase == START_PHASE);
@@ -324,7 +329,7 @@ module eb_bunch_learn #(
   wire gate_continue = col_valid_reg && !gate_drop && !gate_done;
   wire install_drop = ins_valid_reg && (renumber || install_hit);
   wire install_done = ins_valid_reg && !install_drop;
-  wire gate_start = !gate_continue && dec_enable_reg && next_valid_reg;
+  wire gate_start = !gate_continue && dec_enable_reg && next_valid_reg && !start_held;
   wire gate_valid_next = gate_continue || gate_start;
   wire [3:0] gate_channel_next = gate_continue ? col_channel_reg : next_channel_reg;
 
@@ -405,6 +410,14 @@ module eb_bunch_learn #(
       learn_slice_reg   <= next_slice_reg;
       learn_channel_reg <= next_channel_reg;
     end
+  end
+
+  // settled flag of the last boundary, shown with the other status fields
+  reg settled_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) settled_reg <= 1'b0;
+    else if (boundary) settled_reg <= settled;
   end
 
   // install orbit
@@ -604,6 +617,7 @@ module eb_bunch_learn #(
   assign learn_installing = ins_valid_reg;
   assign learn_status_channel = col_g_reg;
   assign learn_status_orbit = col_orbit_reg;
+  assign learn_settled = settled_reg;
   assign install_count = install_count_reg;
   assign discard_count = discard_count_reg;
   assign learn_discard = discard_reg;
