@@ -69,6 +69,7 @@ module eb_bunch_learn_tb #(
   wire               learn_installing;
   wire  [       7:0] learn_status_channel;
   wire  [      11:0] learn_status_orbit;
+  wire               learn_settled;
   wire  [      31:0] install_count;
   wire  [      31:0] discard_count;
   wire               learn_discard;
@@ -102,6 +103,7 @@ module eb_bunch_learn_tb #(
       .learn_installing    (learn_installing),
       .learn_status_channel(learn_status_channel),
       .learn_status_orbit  (learn_status_orbit),
+      .learn_settled       (learn_settled),
       .install_count       (install_count),
       .discard_count       (discard_count),
       .learn_discard       (learn_discard)
@@ -130,6 +132,20 @@ module eb_bunch_learn_tb #(
   bit gen_renumber;
   int realign_at = -1;
   int length_next = 0;
+
+  // Train positions and the settled flag follow the bunch pattern as the
+  // specification defines them. Limits 0 stand for a set map of zeros, any
+  // other value for one nonzero set map. A pattern or limits commit waits for
+  // the next boundary that ends an orbit.
+  bit gen_empty[4096];
+  bit pattern_next[4096];
+  bit pattern_written = 0;
+  int gen_limits = 0;
+  int limits_next = -1;
+  int gen_position;
+  bit gen_settled;
+  bit gen_sets_on;
+  bit unsettle_next = 0;
   logic [TAG_W-1:0] tag_ring[HISTORY];
   int serial_ring[HISTORY];
 
@@ -142,12 +158,19 @@ module eb_bunch_learn_tb #(
     tag[`EB_TAG_SYNC] = 1'b1;
     tag[`EB_TAG_VALID] = 1'b1;
     tag[`EB_TAG_RESTART] = gen_renumber;
+    tag[`EB_TAG_SETTLED] = gen_settled;
+    tag[`EB_TAG_SETS_ON] = gen_sets_on;
     return tag;
   endfunction
 
   // A realignment stands for a BCR in phase 14 of crossing realign_at, and a
   // length change for a commit of a new orbit length at the next boundary.
+  // unsettle_next clears the settled flag at the next boundary without a
+  // restart, a tag that eb_timing never makes with a nonzero set map, to see
+  // that the engine still lets an install orbit run there.
   function automatic void tag_advance();
+    int previous_position = gen_position;
+    bit disruption = 0;
     if (gen_phase == 14) begin
       gen_phase = 0;
       gen_index = (gen_index + 1) % 4096;
@@ -157,21 +180,50 @@ module eb_bunch_learn_tb #(
         gen_renumber = 1;
         gen_serial++;
         realign_at = -1;
+        disruption = 1;
       end else if (gen_crossing >= gen_length - 1) begin
+        bit pattern_commit = pattern_written;
         gen_crossing = 0;
         gen_start = 1;
         gen_renumber = (length_next != 0) && (length_next != gen_length);
+        disruption = gen_renumber || pattern_commit || unsettle_next;
         if (length_next != 0) gen_length = length_next;
         length_next = 0;
+        if (limits_next >= 0) begin
+          if (limits_next != gen_limits) gen_renumber = 1;
+          gen_limits  = limits_next;
+          limits_next = -1;
+        end
+        if (pattern_commit) begin
+          gen_empty = pattern_next;
+          pattern_written = 0;
+          if (gen_limits != 0) gen_renumber = 1;
+        end
+        unsettle_next = 0;
         gen_serial++;
       end else begin
         gen_crossing++;
         gen_start = 0;
         gen_renumber = 0;
       end
+      gen_position = gen_empty[gen_crossing] ? 0 : ((previous_position < 255) ? previous_position + 1 : 255);
+      gen_settled = !disruption && (gen_settled || previous_position == 0 || previous_position == 255);
+      gen_sets_on = (gen_limits != 0);
     end else begin
       gen_phase++;
     end
+  endfunction
+
+  // pattern written now, committed at the next boundary
+  function automatic void write_pattern(int empty[]);
+    foreach (pattern_next[x]) pattern_next[x] = 1'b0;
+    foreach (empty[i]) pattern_next[empty[i]] = 1'b1;
+    pattern_written = 1;
+  endfunction
+
+  function automatic void write_filled_pattern();
+    foreach (pattern_next[x]) pattern_next[x] = 1'b0;
+    pattern_written = 1;
   endfunction
 
   function automatic logic [TAG_W-1:0] tag_at(int cycle);
@@ -255,6 +307,9 @@ module eb_bunch_learn_tb #(
     int t0;
     int serial;
     bit renumber;
+    bit sets_on;
+    bit settled;
+    bit held;
     bit gate_drop;
     bit install_drop;
     int discards;
@@ -265,6 +320,7 @@ module eb_bunch_learn_tb #(
     bit before_installing;
     int before_g;
     int before_orbit;
+    bit before_settled;
     int unsigned before_install_count;
     int unsigned before_discard_count;
     bit after_collecting;
@@ -297,6 +353,7 @@ module eb_bunch_learn_tb #(
   int m_ins_orbit;
   int m_last = -1;
   int m_serial = -1;
+  bit m_settled = 0;
   int unsigned m_install_count = 0;
   int unsigned m_discard_count = 0;
   install_t install_rec[int];
@@ -325,7 +382,7 @@ module eb_bunch_learn_tb #(
     return (k == 0) ? sum : ((sum + (1 << (k - 1))) >>> k);
   endfunction
 
-  function automatic void model_boundary(int t0, int n, bit renumber);
+  function automatic void model_boundary(int t0, int n, bit renumber, bit sets_on, bit settled);
     boundary_t r;
     bit enable = learn_enable;
     int k = (learn_k > K_MAX) ? K_MAX : learn_k;
@@ -336,11 +393,14 @@ module eb_bunch_learn_tb #(
     r.t0 = t0;
     r.serial = n;
     r.renumber = renumber;
+    r.sets_on = sets_on;
+    r.settled = settled;
     r.gate_start = -1;
     r.before_collecting = m_col_valid;
     r.before_installing = m_ins_valid;
     r.before_g = m_col_g;
     r.before_orbit = m_serial - m_col_start;
+    r.before_settled = m_settled;
     r.before_install_count = m_install_count;
     r.before_discard_count = m_discard_count;
 
@@ -378,10 +438,14 @@ module eb_bunch_learn_tb #(
       end
     end
 
-    // the next gate
+    // The next gate waits while the sets are on and the positions are not
+    // settled, and the channel it would have started with is tried again at
+    // the next boundary.
     if (!keep) begin
       m_col_valid = 0;
-      if (enable && (mask != '0)) begin
+      if (enable && (mask != '0) && sets_on && !settled) begin
+        r.held = 1;
+      end else if (enable && (mask != '0)) begin
         m_col_valid = 1;
         m_col_g = model_next(mask);
         m_col_k = k;
@@ -392,7 +456,8 @@ module eb_bunch_learn_tb #(
       end
     end
 
-    m_serial = n;
+    m_serial  = n;
+    m_settled = settled;
     m_install_count += r.installs;
     m_discard_count += r.discards;
     r.after_collecting = m_col_valid;
@@ -425,7 +490,7 @@ module eb_bunch_learn_tb #(
     return 0;
   endfunction
 
-  task automatic compare_status(bit collecting, bit installing, int g, int orbit,
+  task automatic compare_status(bit collecting, bit installing, int g, int orbit, bit settled,
                                 int unsigned installs, int unsigned discards, string when);
     check(learn_collecting == collecting, $sformatf(
           "%s: collecting %0d, model %0d", when, learn_collecting, collecting));
@@ -433,6 +498,8 @@ module eb_bunch_learn_tb #(
           "%s: installing %0d, model %0d", when, learn_installing, installing));
     check(learn_valid == collecting, $sformatf(
           "%s: learn_valid %0d, model %0d", when, learn_valid, collecting));
+    check(learn_settled == settled, $sformatf(
+          "%s: settled %0d, model %0d", when, learn_settled, settled));
     if (collecting) begin
       check(learn_status_channel == g, $sformatf(
             "%s: status channel %0d, model %0d", when, learn_status_channel, g));
@@ -454,11 +521,11 @@ module eb_bunch_learn_tb #(
       boundary_t r = records[i];
       if (t == r.t0 + STATUS_FIRST - 1 && !near_boundary(r.t0, -QUIET_SPAN, -1)) begin
         compare_status(r.before_collecting, r.before_installing, r.before_g, r.before_orbit,
-                       r.before_install_count, r.before_discard_count, $sformatf(
+                       r.before_settled, r.before_install_count, r.before_discard_count, $sformatf(
                        "before boundary of orbit %0d", r.serial));
       end
       if (t == r.t0 + STATUS_LAST + 1 && !near_boundary(r.t0, 1, QUIET_SPAN)) begin
-        compare_status(r.after_collecting, r.after_installing, r.after_g, r.after_orbit,
+        compare_status(r.after_collecting, r.after_installing, r.after_g, r.after_orbit, r.settled,
                        m_install_count, m_discard_count, $sformatf(
                        "after boundary of orbit %0d", r.serial));
       end
@@ -569,6 +636,10 @@ module eb_bunch_learn_tb #(
     gen_serial = 0;
     gen_start = 1;
     gen_renumber = 0;
+    foreach (gen_empty[x]) gen_empty[x] = (x == 20) || (x >= 37);
+    gen_position = gen_empty[0] ? 0 : 1;
+    gen_settled = 0;
+    gen_sets_on = 0;
     tag_ring[0] = make_tag();
     serial_ring[0] = 0;
     rst_n <= 1'b1;
@@ -581,7 +652,8 @@ module eb_bunch_learn_tb #(
 
       tag = tag_at(now - OFF_SNAPSHOT);
       if (is_boundary(tag))
-        model_boundary(now - OFF_SNAPSHOT, serial_at(now - OFF_SNAPSHOT), tag[`EB_TAG_RESTART]);
+        model_boundary(now - OFF_SNAPSHOT, serial_at(now - OFF_SNAPSHOT), tag[`EB_TAG_RESTART],
+                       tag[`EB_TAG_SETS_ON], tag[`EB_TAG_SETTLED]);
       tag = tag_at(now - OFF_LEARN);
       if (tag[`EB_TAG_VALID] && tag[`EB_TAG_PHASE] == 0)
         model_crossing(now - OFF_LEARN, serial_at(now - OFF_LEARN), tag[`EB_TAG_CROSSING]);
@@ -734,6 +806,22 @@ module eb_bunch_learn_tb #(
                 "%s: gate discarded %0d, next %0d", what, r.gate_drop, r.gate_start));
   endtask
 
+  // LEARN_STATUS.settled of the boundary decided last, just outside its window
+  task automatic expect_settled_shown(bit old_value, bit new_value, string what);
+    int t0 = last_record().t0;
+    while (now < t0 + STATUS_FIRST - 1) @(tick);
+    expect_that(learn_settled == old_value, $sformatf(
+                "%s: settled %0d before the window", what, learn_settled));
+    while (now < t0 + STATUS_LAST + 1) @(tick);
+    expect_that(learn_settled == new_value, $sformatf(
+                "%s: settled %0d after the window", what, learn_settled));
+  endtask
+
+  // next channel of a mask of three after channel g, wrapping
+  function automatic int next_of_three(int first, int g);
+    return (g == ch(first + 2)) ? ch(first) : g + 1;
+  endfunction
+
   task automatic expect_order(int expected[], string what);
     bit same = (gate_log.size() == expected.size());
     if (same) foreach (expected[i]) if (gate_log[i] != ch(expected[i])) same = 0;
@@ -744,6 +832,9 @@ module eb_bunch_learn_tb #(
 
   initial begin
     int short_gate;
+    int held_channel;
+    int previous_channel;
+    int unsettled_boundaries;
     @(tick);
 
     // idle while disabled, with and without mask bits
@@ -993,6 +1084,102 @@ module eb_bunch_learn_tb #(
     pulse_clear();
     expect_that(install_offset == discard_offset, "both counters change in one cycle");
     orbits(3);
+
+    // Coefficient sets on: a limits commit restarts the positions but does
+    // not unsettle them, so a gate starts at once.
+    set_mask('{33, 34, 35});
+    set_config(1, 0);
+    limits_next = 1;
+    orbit();
+    expect_that(
+        last_record().renumber && last_record().sets_on && last_record().settled &&
+                last_record().gate_start >= 0,
+        "limits commit at a settled boundary");
+    previous_channel = last_record().gate_start;
+    orbit();
+    expect_boundary(0, 0, next_of_three(33, previous_channel),
+                    "gates go on after the limits commit");
+
+    // A pattern without empty crossings committed after the empty crossing
+    // 39 settles 255 crossings later, so boundaries 1 to 6 after the commit
+    // are not settled either.
+    held_channel = next_of_three(33, last_record().gate_start);
+    write_filled_pattern();
+    orbit();
+    expect_that(
+        last_record().renumber && !last_record().settled && last_record().held &&
+                last_record().discards == 2,
+        "pattern commit with the sets on");
+    expect_boundary(2, 0, -1, "no gate starts at the pattern commit");
+    expect_settled_shown(1, 0, "pattern commit");
+    unsettled_boundaries = 0;
+    orbit();
+    while (!last_record().settled && unsettled_boundaries < 20) begin
+      expect_boundary(0, 0, -1, "no gate starts while the positions are not settled");
+      unsettled_boundaries++;
+      orbit();
+    end
+    expect_that(unsettled_boundaries == 6, $sformatf(
+                "%0d boundaries without settled positions after the commit", unsettled_boundaries));
+    expect_boundary(0, 0, held_channel, "the held channel starts once the positions settle");
+    expect_settled_shown(0, 1, "positions settled");
+    orbit();
+
+    // back to a pattern with empty crossings: only the commit boundary waits
+    held_channel = next_of_three(33, last_record().gate_start);
+    write_pattern('{20, 37, 38, 39});
+    orbit();
+    expect_boundary(2, 0, -1, "pattern commit with the sets on, no gate starts");
+    expect_that(last_record().held && !last_record().settled, "commit boundary not settled");
+    orbit();
+    expect_boundary(0, 0, held_channel, "next boundary is settled and starts the held channel");
+    orbits(2);
+
+    // Every limit zero: the settled flag is not looked at. A pattern commit
+    // then unsettles the positions without a restart, and the gates go on
+    // starting and installing.
+    limits_next = 0;
+    orbit();
+    expect_that(last_record().renumber && !last_record().sets_on, "limits back to zero");
+    orbit();
+    write_filled_pattern();
+    previous_channel = last_record().gate_start;
+    orbit();
+    expect_that(!last_record().renumber && !last_record().settled && !last_record().sets_on,
+                "pattern commit with every limit zero");
+    expect_boundary(0, 1, next_of_three(33, previous_channel),
+                    "gate starts at a boundary without settled positions");
+    expect_that(last_record().install_start, "install orbit begins without settled positions");
+    previous_channel = last_record().gate_start;
+    orbit();
+    expect_boundary(0, 1, next_of_three(33, previous_channel),
+                    "install finishes at a boundary without settled positions");
+    expect_that(!last_record().settled, "second boundary still not settled");
+    write_pattern('{20, 37, 38, 39});
+    orbits(3);
+    expect_that(last_record().settled, "settled again");
+
+    // An install orbit that begins at a boundary with the sets on and the
+    // positions not settled still runs and installs.
+    limits_next = 1;
+    orbit();
+    orbit();
+    expect_that(last_record().sets_on && last_record().settled && m_col_valid,
+                "gate collecting with the sets on");
+    held_channel  = next_of_three(33, last_record().gate_start);
+    unsettle_next = 1;
+    orbit();
+    expect_that(!last_record().renumber && !last_record().settled && last_record().held,
+                "boundary not settled without a restart");
+    expect_boundary(0, 1, -1, "the install orbit begins, no gate starts");
+    expect_that(last_record().install_start && m_ins_valid, "install orbit runs");
+    expect_settled_shown(1, 0, "unsettled without a restart");
+    orbit();
+    expect_boundary(0, 1, held_channel, "the install finishes and the held channel starts");
+    expect_that(last_record().settled, "settled at the next boundary");
+    orbits(2);
+    limits_next = 0;
+    orbits(2);
 
     // stop learning and let the last install finish
     set_config(0, 0);
