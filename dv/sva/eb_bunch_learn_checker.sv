@@ -11,6 +11,8 @@ module eb_bunch_learn_checker (
     input logic        unit_rst_n,
     input logic        ports_open,
     input logic        boundary,
+    input logic        sets_on,
+    input logic        settled,
     input logic        speculate_now,
     input logic        acc_read,
     input logic        acc_write,
@@ -53,6 +55,13 @@ module eb_bunch_learn_checker (
   ))
   else $error("eb_bunch_learn: learning channel changed outside a boundary step");
 
+  // A gate that starts shows orbit 0 after the boundary, one that goes on
+  // shows a later orbit.
+  a_no_start_unsettled :
+  assert property (@(posedge clk) boundary && sets_on && !settled |=>
+      !(collecting && gate_orbit == 12'd0))
+  else $error("eb_bunch_learn: gate started at a boundary without settled positions");
+
   a_install_start_pulse :
   assert property (@(posedge clk) install_start |=> !install_start)
   else $error("eb_bunch_learn: install_start longer than one cycle");
@@ -89,6 +98,8 @@ bind eb_bunch_learn eb_bunch_learn_checker u_bunch_learn_checker (
     .unit_rst_n     (rst_n),
     .ports_open     (`EB_SVA_PORTS_OPEN),
     .boundary       (boundary),
+    .sets_on        (tag_62[`EB_TAG_SETS_ON]),
+    .settled        (tag_62[`EB_TAG_SETTLED]),
     .speculate_now  (speculate_now),
     .acc_read       (rmw_start),
     .acc_write      (acc_write),

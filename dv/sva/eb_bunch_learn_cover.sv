@@ -1,4 +1,5 @@
-// Cover points of the learning engine: discards by reason and finished installs
+// Cover points of the learning engine: discards by reason, finished installs
+// and gate starts held for unsettled positions
 `include "eb_defs.vh"
 
 module eb_bunch_learn_cover (
@@ -13,7 +14,12 @@ module eb_bunch_learn_cover (
     input logic taint,
     input logic enable,
     input logic mask_bit,
-    input logic install_done
+    input logic install_done,
+    input logic sets_on,
+    input logic settled,
+    input logic continuing,
+    input logic next_valid,
+    input logic gate_start
 );
 
   // nothing is checked before the unit's first reset
@@ -56,6 +62,22 @@ module eb_bunch_learn_cover (
   c_install_done :
   cover property (@(posedge clk) disable iff (!rst_n) boundary && install_done);
 
+  // held gate start, and the start at the first settled boundary after it
+  wire  start_refused = boundary && sets_on && !settled && !continuing && enable && next_valid;
+  logic start_waiting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) start_waiting <= 1'b0;
+    else if (boundary) start_waiting <= start_refused;
+  end
+
+  c_start_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) start_refused);
+
+  c_start_after_settling :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      boundary && start_waiting && sets_on && settled && gate_start);
+
 endmodule
 
 bind eb_bunch_learn eb_bunch_learn_cover u_bunch_learn_cover (
@@ -70,5 +92,10 @@ bind eb_bunch_learn eb_bunch_learn_cover u_bunch_learn_cover (
     .taint       (col_taint_reg),
     .enable      (dec_enable_reg),
     .mask_bit    (gate_mask_reg),
-    .install_done(install_done)
+    .install_done(install_done),
+    .sets_on     (tag_62[`EB_TAG_SETS_ON]),
+    .settled     (tag_62[`EB_TAG_SETTLED]),
+    .continuing  (gate_continue),
+    .next_valid  (next_valid_reg),
+    .gate_start  (gate_start)
 );
