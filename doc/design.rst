@@ -655,8 +655,8 @@ The number after a signal group is its offset.
        80: ``install_write``, ``install_crossing[11:0]``,
        ``install_value[12:0]``; status (``learn_collecting``,
        ``learn_installing``, ``learn_status_channel[7:0]``,
-       ``learn_status_orbit[11:0]``, ``install_count[31:0]``,
-       ``discard_count[31:0]``, ``learn_discard``)
+       ``learn_status_orbit[11:0]``, ``learn_settled``,
+       ``install_count[31:0]``, ``discard_count[31:0]``, ``learn_discard``)
    * - ``eb_reset_tree``
      - ``rst_n``
      - ``slice_rst_n``, ten bits per slice, ``unit_rst_n``, one bit per
