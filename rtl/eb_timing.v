@@ -3,7 +3,8 @@
 // checked, realigning the crossing at a phase-14 boundary. A commit request
 // takes effect at the next crossing 0 and opens a hold-off of 128 cycles.
 // The unit also owns the bunch-pattern RAM, the test-pulse sequencer and the
-// accept numbering, and builds the timing tag of the current cycle.
+// accept numbering, and builds the timing tag of the current cycle, with the
+// train position of every crossing turned into its coefficient set.
 `include "eb_defs.vh"
 
 module eb_timing (
@@ -26,6 +27,7 @@ module eb_timing (
     input  wire [     `EB_WINDOW_W-1:0] ro_pre,
     input  wire [ `EB_RO_LATENCY_W-1:0] ro_latency,
     input  wire                         ro_zs,
+    input  wire [     `EB_LIMITS_W-1:0] set_limits,
     // bunch-pattern request port
     input  wire                         bp_req_valid,
     output wire                         bp_req_ready,
@@ -78,7 +80,7 @@ module eb_timing (
   reg [`EB_ORBIT_COUNT_W-1:0] orbit_count_reg;
   reg sync_reg;
   reg orbit_start_reg;
-  reg renumber_reg;
+  reg restart_reg;
   reg phase_error_reg;
   reg crossing_error_reg;
 
@@ -147,11 +149,97 @@ module eb_timing (
   wire realign = (first_bcr || (later_bcr && phase_last)) && !(phase_last && crossing_last);
   wire length_change = commit_now && (orbit_last_shadow != orbit_last_reg);
 
+  // Every completed write handshake on the pattern port, whatever its data,
+  // makes the next commit a pattern commit. write_busy already keeps a
+  // commit out of the cycle of a handshake.
+  reg pattern_written_reg;
+  wire pattern_write = bp_req_valid && bp_req_ready && bp_req_write;
+  wire pattern_commit = commit_now && pattern_written_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      renumber_reg <= 1'b0;
+      pattern_written_reg <= 1'b0;
+    end else if (commit_now) begin
+      pattern_written_reg <= pattern_write;
+    end else if (pattern_write) begin
+      pattern_written_reg <= 1'b1;
+    end
+  end
+
+  // Set map. The active copy loads at the commit itself, so the limits that
+  // pick the set of the commit crossing are exactly those in force after it.
+  reg [`EB_LIMITS_W-1:0] limits_active_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      limits_active_reg <= {`EB_LIMITS_W{1'b0}};
+    end else if (commit_now) begin
+      limits_active_reg <= set_limits;
+    end
+  end
+
+  wire [`EB_LIMITS_W-1:0] limits_next = commit_now ? set_limits : limits_active_reg;
+  wire limits_change = commit_now && (set_limits != limits_active_reg);
+  wire sets_on_next = (limits_next != {`EB_LIMITS_W{1'b0}});
+
+  function [`EB_SET_W-1:0] set_of;
+    input [`EB_POSITION_W-1:0] position;
+    input [`EB_LIMITS_W-1:0] limits;
+    begin
+      if (position == {`EB_POSITION_W{1'b0}}) begin
+        set_of = 2'd0;
+      end else if (position <= limits[`EB_LIMIT1]) begin
+        set_of = 2'd1;
+      end else if (position <= limits[`EB_LIMIT2]) begin
+        set_of = 2'd2;
+      end else if (position <= limits[`EB_LIMIT3]) begin
+        set_of = 2'd3;
+      end else begin
+        set_of = 2'd0;
+      end
+    end
+  endfunction
+
+  // Train position. The registers hold the position and set that the current
+  // crossing has if it is filled. The empty bit of the ending crossing may
+  // come straight from the RAM output, so both candidates are ready before
+  // it and it only selects.
+  localparam [`EB_POSITION_W-1:0] FIRST_POSITION = 8'd1;
+
+  reg [`EB_POSITION_W-1:0] fill_position_reg;
+  reg [`EB_SET_W-1:0] fill_set_reg;
+  reg settled_reg;
+  reg sets_on_reg;
+
+  wire position_full = (fill_position_reg == `EB_POSITION_MAX);
+  wire [`EB_POSITION_W-1:0] train_position = position_full ?
+      `EB_POSITION_MAX : fill_position_reg + 1'b1;
+
+  wire [`EB_SET_W-1:0] train_set_shadow = set_of(train_position, set_limits);
+  wire [`EB_SET_W-1:0] train_set_active = set_of(train_position, limits_active_reg);
+  wire [`EB_SET_W-1:0] first_set_shadow = set_of(FIRST_POSITION, set_limits);
+  wire [`EB_SET_W-1:0] first_set_active = set_of(FIRST_POSITION, limits_active_reg);
+  wire [`EB_SET_W-1:0] train_set = commit_now ? train_set_shadow : train_set_active;
+  wire [`EB_SET_W-1:0] first_set = commit_now ? first_set_shadow : first_set_active;
+
+  // positions settle on a crossing of position 0 or 255 after the last disruption
+  wire disruption = realign || length_change || pattern_commit;
+  wire ending_settles = empty || position_full;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_position_reg <= FIRST_POSITION;
+      fill_set_reg <= 2'd0;
+      settled_reg <= 1'b0;
+      sets_on_reg <= 1'b0;
+      restart_reg <= 1'b0;
     end else if (crossing_start) begin
-      renumber_reg <= to_zero && (realign || length_change);
+      fill_position_reg <= empty ? FIRST_POSITION : train_position;
+      fill_set_reg <= empty ? first_set : train_set;
+      settled_reg <= !disruption && (settled_reg || ending_settles);
+      sets_on_reg <= sets_on_next;
+      restart_reg <= to_zero && (realign || length_change || limits_change ||
+          (pattern_commit && sets_on_next));
     end
   end
 
@@ -291,7 +379,10 @@ module eb_timing (
   assign tag_out[`EB_TAG_TEST_PULSE] = tp_flag;
   assign tag_out[`EB_TAG_SYNC] = sync_reg;
   assign tag_out[`EB_TAG_VALID] = rst_n;
-  assign tag_out[`EB_TAG_RESTART] = renumber_reg;
+  assign tag_out[`EB_TAG_RESTART] = restart_reg;
+  assign tag_out[`EB_TAG_SET] = empty ? 2'd0 : fill_set_reg;
+  assign tag_out[`EB_TAG_SETTLED] = settled_reg;
+  assign tag_out[`EB_TAG_SETS_ON] = sets_on_reg;
 
   // The framing loads its output words a cycle ahead, paced by this phase.
   assign phase_next = next_phase;
