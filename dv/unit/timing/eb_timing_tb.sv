@@ -33,6 +33,7 @@ module eb_timing_tb;
   logic [          2:0] ro_pre = 3'd2;
   logic [          6:0] ro_latency = 7'd40;
   logic                 ro_zs = 1'b0;
+  logic [         23:0] set_limits = 24'd0;
   logic                 bp_req_valid = 1'b0;
   logic                 bp_req_write = 1'b0;
   logic [          6:0] bp_req_addr = 7'd0;
@@ -88,6 +89,7 @@ module eb_timing_tb;
       .ro_pre             (ro_pre),
       .ro_latency         (ro_latency),
       .ro_zs              (ro_zs),
+      .set_limits         (set_limits),
       .bp_req_valid       (bp_req_valid),
       .bp_req_ready       (bp_req_ready),
       .bp_req_write       (bp_req_write),
@@ -150,7 +152,15 @@ module eb_timing_tb;
   int               m_commit_cycle;
   bit               m_phase_error;
   bit               m_crossing_error;
-  bit               m_renumber;
+  bit               m_restart;
+  // train position, set map and settled positions
+  int               m_position;
+  int               m_set;
+  bit               m_settled;
+  bit               m_sets_on;
+  logic    [  23:0] m_limits;
+  bit               m_written;
+  int               m_disruption;
   bit      [4095:0] m_active;
   bit      [4095:0] m_shadow;
   int               m_window;
@@ -177,6 +187,30 @@ module eb_timing_tb;
   int               fires_seen;
   int               renumber_bcr;
   int               renumber_length;
+
+  // what the position cases reached
+  localparam int REASON_RESET = 0;
+  localparam int REASON_REALIGN = 1;
+  localparam int REASON_LENGTH = 2;
+  localparam int REASON_PATTERN = 3;
+  int set_crossings         [4];
+  int settled_after         [4];
+  int saturated_crossings;
+  int wrapped_trains;
+  int restart_limits;
+  int restart_pattern;
+  int quiet_pattern_commits;
+  int quiet_limits_commits;
+  int first_bcr_from_ram;
+  bit write_taken = 1'b0;
+
+  // set of a position under a set map, as the spec words it
+  function automatic int set_of(int position, logic [23:0] limits);
+    if (position >= 1 && position <= limits[7:0]) return 1;
+    if (position >= 1 && position <= limits[15:8]) return 2;
+    if (position >= 1 && position <= limits[23:16]) return 3;
+    return 0;
+  endfunction
 
   function automatic int clamp_last(int value);
     return (value < 31) ? 31 : value;
@@ -207,7 +241,16 @@ module eb_timing_tb;
     m_commit_cycle = -100000;
     m_phase_error = 0;
     m_crossing_error = 0;
-    m_renumber = 0;
+    m_restart = 0;
+    // the crossing before the first counts as empty, and the first one
+    // reads as filled while the pattern clear runs
+    m_position = 1;
+    m_set = 0;
+    m_settled = 0;
+    m_sets_on = 0;
+    m_limits = '0;
+    m_written = 0;
+    m_disruption = REASON_RESET;
     m_active = '0;
     m_shadow = '0;
     m_window = 5;
@@ -237,7 +280,11 @@ module eb_timing_tb;
   task automatic model_step();
     bit first, later, last_phase, at_orbit_end, start, to_zero, want, busy, commit, internal;
     bit realign, length_change;
+    bit pattern_commit, limits_change, ending_settles, settled_before, empty_now, from_ram;
     int since_commit;
+
+    // a first BCR in phase 0 of a crossing 0 reached by the count itself
+    from_ram = bcr && !m_sync && m_phase == 0 && m_crossing == 0 && m_cycle > 256;
 
     // accepts: ECR first, then external, then internal
     // every expected pulse schedules its accept delay crossings later
@@ -297,8 +344,7 @@ module eb_timing_tb;
       m_crossing = to_zero ? 0 : m_crossing + 1;
       m_index = (m_index + 1) % 4096;
       m_abs++;
-      m_commit   = commit;
-      m_renumber = to_zero && (realign || length_change);
+      m_commit = commit;
       if (realign) renumber_bcr++;
       if (length_change) renumber_length++;
     end else begin
@@ -318,6 +364,42 @@ module eb_timing_tb;
       m_commit_cycle = m_cycle + 1;
       commits_seen++;
     end
+
+    // Position and set of the crossing that starts, from the position of
+    // the crossing that ends. The pattern and limits committed at this
+    // start already hold for it.
+    pattern_commit = commit && m_written;
+    if (start) begin
+      ending_settles = (m_position == 0) || (m_position == 255);
+      if (from_ram) first_bcr_from_ram++;
+      limits_change = commit && (set_limits != m_limits);
+      if (commit) m_limits = set_limits;
+      empty_now = m_active[m_crossing];
+      if (!empty_now && m_crossing == 0 && m_position > 0) wrapped_trains++;
+      m_position = empty_now ? 0 : ((m_position >= 255) ? 255 : m_position + 1);
+      m_set = set_of(m_position, m_limits);
+      m_sets_on = (m_limits != 0);
+      m_restart = to_zero && (realign || length_change || limits_change ||
+                              (pattern_commit && m_sets_on));
+      if (limits_change) restart_limits++;
+      if (pattern_commit && m_sets_on && !limits_change) restart_pattern++;
+      if (pattern_commit && !m_sets_on) quiet_pattern_commits++;
+      if (commit && !limits_change && m_sets_on && !pattern_commit) quiet_limits_commits++;
+
+      // settled once a crossing of position 0 or 255 started since the last
+      // disruption, the disruption crossing included
+      settled_before = m_settled;
+      if (to_zero && (realign || length_change || pattern_commit)) begin
+        m_settled = 0;
+        m_disruption = realign ? REASON_REALIGN : length_change ? REASON_LENGTH : REASON_PATTERN;
+      end else if (ending_settles) begin
+        m_settled = 1;
+        if (!settled_before) settled_after[m_disruption]++;
+      end
+      set_crossings[m_set]++;
+      if (m_position == 255) saturated_crossings++;
+    end
+    m_written = (m_written && !commit) || write_taken;
     m_cycle++;
   endtask
 
@@ -376,8 +458,19 @@ module eb_timing_tb;
         if (tp_fire) fires_seen++;
         check(tag[`EB_TAG_TEST_PULSE] == tp_crossing_now(), "test-pulse bit");
         check(tag[`EB_TAG_SYNC] == m_sync, "sync bit");
-        check(tag[`EB_TAG_RESTART] == m_renumber, $sformatf(
-              "renumber bit %0d", tag[`EB_TAG_RESTART]));
+        check(tag[`EB_TAG_RESTART] == m_restart, $sformatf(
+              "restart bit %0d exp %0d", tag[`EB_TAG_RESTART], m_restart));
+        check(tag[`EB_TAG_SET] == m_set, $sformatf(
+              "set %0d exp %0d (position %0d, limits %h)",
+              tag[`EB_TAG_SET],
+              m_set,
+              m_position,
+              m_limits
+              ));
+        check(tag[`EB_TAG_SETTLED] == m_settled, $sformatf(
+              "settled %0d exp %0d (position %0d)", tag[`EB_TAG_SETTLED], m_settled, m_position));
+        check(tag[`EB_TAG_SETS_ON] == m_sets_on, $sformatf(
+              "sets on %0d exp %0d", tag[`EB_TAG_SETS_ON], m_sets_on));
         check(synchronized == m_sync, "synchronized");
         check(phase_error == m_phase_error, "phase error pulse");
         check(crossing_error == m_crossing_error, "crossing error pulse");
@@ -424,6 +517,8 @@ module eb_timing_tb;
     #0.6;
     phase_next_before = phase_next;
     running_before = rst_n;
+    // a completed bunch-pattern write handshake in this cycle
+    write_taken = rst_n && bp_req_valid && bp_req_ready && bp_req_write;
     if (!rst_n) reset_seen = 1'b1;
   end
 
@@ -532,6 +627,107 @@ module eb_timing_tb;
   endtask
 
   // ---------------------------------------------------------------------
+  // coefficient-set helpers
+  // ---------------------------------------------------------------------
+  function automatic logic [23:0] random_limits();
+    logic [7:0] l1, l2, l3;
+    case ($urandom_range(
+        0, 6
+    ))
+      0: return 24'd0;
+      1: begin
+        l1 = 8'($urandom_range(1, 255));
+        return {l1, l1, l1};
+      end
+      2: begin
+        l1 = 8'($urandom_range(1, 20));
+        l2 = 8'(l1 + $urandom_range(0, 20));
+        l3 = 8'(l2 + $urandom_range(0, 60));
+        return {l3, l2, l1};
+      end
+      3: return {8'($urandom_range(0, 60)), 8'($urandom_range(0, 60)), 8'($urandom_range(0, 60))};
+      4: return {8'd255, 8'($urandom_range(0, 30)), 8'($urandom_range(0, 30))};
+      5: return {8'($urandom_range(0, 1) * $urandom_range(1, 40)), 8'($urandom_range(0, 40)), 8'd0};
+      default: return 24'($urandom());
+    endcase
+  endfunction
+
+  function automatic int random_last();
+    return ($urandom_range(0, 1) == 1) ? $urandom_range(31, 200) : $urandom_range(256, 700);
+  endfunction
+
+  // Writes a pattern for crossings 0 to last, one bit per crossing, 1 for
+  // empty. Some words go in with partial strobes.
+  task automatic write_pattern(int last, int style);
+    bit [4095:0] bits;
+    int x, run;
+    logic [3:0] strb;
+    bits = '0;
+    case (style)
+      // trains of 1 to 40 with gaps of 1 to 4
+      0: begin
+        x = $urandom_range(0, 5);
+        while (x <= last) begin
+          run = $urandom_range(1, 4);
+          for (int k = 0; k < run && x <= last; k++) bits[x++] = 1'b1;
+          x += $urandom_range(1, 40);
+        end
+      end
+      // one train through crossing 0
+      1: begin
+        for (int k = 0; k <= last; k++) bits[k] = 1'b1;
+        run = $urandom_range(1, 30);
+        for (int k = 0; k < run && k <= last; k++) bits[k] = 1'b0;
+        run = $urandom_range(1, 30);
+        for (int k = 0; k < run; k++) bits[last-k] = 1'b0;
+      end
+      // long trains: two gaps in the orbit
+      2: begin
+        bits[$urandom_range(0, last)] = 1'b1;
+        bits[$urandom_range(0, last)] = 1'b1;
+      end
+      3: bits = '0;
+      4: for (int k = 0; k <= last; k++) bits[k] = 1'b1;
+      default: for (int k = 0; k <= last; k++) bits[k] = 1'($urandom_range(0, 1));
+    endcase
+    for (int w = 0; w <= last / 32; w++) begin
+      strb = ($urandom_range(0, 7) == 0) ? 4'($urandom_range(1, 15)) : 4'hF;
+      bp_write(w, bits[w*32+:32], strb);
+    end
+  endtask
+
+  // a write that changes nothing still makes the next commit a pattern commit
+  task automatic touch_pattern();
+    int w;
+    w = $urandom_range(0, m_last / 32);
+    if ($urandom_range(0, 1) == 1) bp_write(w, 32'hFFFF_FFFF, 4'h0);
+    else bp_write(w, m_shadow[w*32+:32], 4'hF);
+  endtask
+
+  task automatic wait_crossings(int n);
+    repeat (n * 15) @(negedge clk);
+  endtask
+
+  // a crossing somewhere in the orbit, never the last one
+  task automatic wait_inside_orbit(int phase);
+    wait_state($urandom_range(0, m_last - 1), phase);
+  endtask
+
+  // Reset, then set up a short orbit with the first BCR. The BCR comes
+  // after the pattern clear, so the commit waits for it.
+  task automatic reset_and_start(int cycles_low);
+    do_reset(cycles_low);
+    orbit_length = 12'(random_last());
+    set_limits   = random_limits();
+    cycles($urandom_range(0, 40));
+    strobe(0, 0, 0, 0, 1);
+    if ($urandom_range(0, 2) == 0) cycles(260 + $urandom_range(4000, 5000));
+    else cycles(260 + $urandom_range(0, 600));
+    strobe(1, 0, 0, 0, 0);
+    check(tag[`EB_TAG_COMMIT] == 1'b1, "commit at the first BCR");
+  endtask
+
+  // ---------------------------------------------------------------------
   // tests
   // ---------------------------------------------------------------------
   int t0;
@@ -539,6 +735,7 @@ module eb_timing_tb;
   int count;
   int accept_cycle;
   int ecr_before;
+  int example_sets [9] = '{0, 1, 1, 2, 2, 2, 0, 0, 0};
 
   initial begin
     model_reset();
@@ -829,6 +1026,125 @@ module eb_timing_tb;
     do_reset(1);
     cycles(20);
     check(expected_q.size() == 0, "accepts after reset");
+
+    // coefficient sets: the example of the spec, L1 2, L2 5, L3 0 with an
+    // empty crossing 10 and a train of eight after it
+    cycles(300);
+    orbit_length = 12'd39;
+    set_limits   = {8'd0, 8'd5, 8'd2};
+    bp_write(0, 32'hFFF8_07FF, 4'hF);
+    bp_write(1, 32'hFFFF_FFFF, 4'hF);
+    strobe(0, 0, 0, 0, 1);
+    cycles(5);
+    strobe(1, 0, 0, 0, 0);
+    check(tag[`EB_TAG_COMMIT] && tag[`EB_TAG_SETS_ON] && tag[`EB_TAG_RESTART], "limits commit");
+    for (int k = 0; k < 2; k++) begin
+      wait_state(10, 0);
+      for (int n = 0; n < 9; n++) begin
+        int first_set;
+        first_set = tag[`EB_TAG_SET];
+        check(first_set == example_sets[n], $sformatf(
+              "spec example: crossing %0d set %0d exp %0d", 10 + n, first_set, example_sets[n]));
+        repeat (14) begin
+          @(negedge clk);
+          check(tag[`EB_TAG_SET] == first_set, "set changed inside a crossing");
+        end
+        @(negedge clk);
+      end
+    end
+
+    // A first BCR in phase 0 of a crossing 0 that the count reached itself,
+    // so the empty bit of the crossing it ends comes from the RAM output.
+    // Crossing 0 is filled after an empty crossing 39 the first time, and
+    // empty after a filled one the second, so the register that holds the
+    // empty bit in the other phases would give the wrong answer.
+    for (int k = 0; k < 2; k++) begin
+      do_reset(2);
+      cycles(300);
+      orbit_length = 12'd39;
+      set_limits   = {8'd3, 8'd2, 8'd1};
+      bp_write(0, (k == 1) ? 32'h0000_FF01 : 32'h0000_FF00, 4'hF);
+      bp_write(1, (k == 1) ? 32'h0000_0000 : 32'h0000_0080, 4'hF);
+      commit_and_wait();
+      check(!synchronized && tag[`EB_TAG_RESTART], "commit on the free-running count");
+      wait_state(0, 0);
+      wait_state(0, 0);
+      strobe(1, 0, 0, 0, 0);
+      wait_crossings(100);
+    end
+
+    // Random patterns, set maps, commits, realignments and resets. Every
+    // cycle is checked against the model above.
+    reset_and_start(2);
+    for (int iteration = 0; iteration < 70; iteration++) begin
+      case ($urandom_range(
+          0, 10
+      ))
+        0, 1: begin
+          set_limits = random_limits();
+          wait_inside_orbit(3);
+          commit_and_wait();
+        end
+        // a read of the pattern does not make a pattern commit
+        2: begin
+          if ($urandom_range(0, 1) == 1) set_limits = m_limits;
+          if ($urandom_range(0, 1) == 1) bp_read($urandom_range(0, 127));
+          commit_and_wait();
+        end
+        3, 4: begin
+          write_pattern(m_last, $urandom_range(0, 5));
+          if ($urandom_range(0, 1) == 1) set_limits = random_limits();
+          commit_and_wait();
+        end
+        5: begin
+          touch_pattern();
+          commit_and_wait();
+        end
+        6: begin
+          wait_inside_orbit(14);
+          strobe(1, 0, 0, 0, 0);
+        end
+        7: begin
+          orbit_length = 12'(random_last());
+          if ($urandom_range(0, 1) == 1) write_pattern(orbit_length, $urandom_range(0, 5));
+          commit_and_wait();
+        end
+        8: begin
+          wait_crossings($urandom_range(0, 600));
+          reset_and_start($urandom_range(1, 3));
+        end
+        9: begin
+          orbit_length = 12'(random_last());
+          set_limits   = random_limits();
+          write_pattern(orbit_length, $urandom_range(0, 5));
+          commit_and_wait();
+        end
+        default: ;
+      endcase
+      wait_crossings($urandom_range(0, 3 * (m_last + 1)));
+    end
+
+    $display(
+        "sets used in %0d/%0d/%0d/%0d crossings, position 255 in %0d, trains through crossing 0 %0d",
+        set_crossings[0], set_crossings[1], set_crossings[2], set_crossings[3],
+        saturated_crossings, wrapped_trains);
+    $display("settled after reset %0d, realignment %0d, orbit length %0d, pattern commit %0d",
+             settled_after[REASON_RESET], settled_after[REASON_REALIGN],
+             settled_after[REASON_LENGTH], settled_after[REASON_PATTERN]);
+    $display(
+        "restarts by the limits %0d, by a pattern commit %0d; quiet pattern commits %0d, quiet limits commits %0d, first BCR on the RAM bit %0d",
+        restart_limits, restart_pattern, quiet_pattern_commits, quiet_limits_commits,
+        first_bcr_from_ram);
+    check(
+        set_crossings[1] > 0 && set_crossings[2] > 0 && set_crossings[3] > 0 &&
+          saturated_crossings > 0 && wrapped_trains > 0,
+        "position cases reached");
+    foreach (settled_after[i])
+    check(settled_after[i] > 0, $sformatf("settled after disruption %0d", i));
+    check(
+        restart_limits > 0 && restart_pattern > 0 && quiet_pattern_commits > 0 &&
+          quiet_limits_commits > 0 && first_bcr_from_ram == 2,
+        "set map cases reached");
 
     $display("commits %0d, accepts %0d (test pulse %0d), test pulses %0d, empty cycles %0d",
              commits_seen, accepts_seen, test_pulse_accepts, fires_seen, empty_cycles);
