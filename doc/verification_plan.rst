@@ -84,6 +84,15 @@ Requirement identifiers
    * - FN-BC-04
      - software access of the table: address, increment and wrap, byte strobes,
        SLVERR, 32-cycle response, install command, writes meeting on one word
+   * - FN-CS-01
+     - train position of every crossing and its coefficient set under the set
+       map, ``EB_TAG_SETS_ON``
+   * - FN-CS-02
+     - settled positions: cleared at every disruption, set after a crossing of
+       position 0 or 255
+   * - FN-CS-03
+     - restart of the positions by a new set map or a pattern commit with a
+       limit nonzero
    * - PF-01
      - latency: ET no later than 8 crossings after its peak sample's input word
    * - PF-02
@@ -131,8 +140,9 @@ Test cases
      - FN-ID-01, FN-ID-02, FN-ID-03, FN-CA-01, IV-01
    * - ``timing``
      - BCR rules, accepts and ECR, test pulses, commit and hold-off, bunch
-       pattern
-     - FN-TM-01 to FN-TM-04, FN-RG-02
+       pattern, train positions, sets and the settled flag over random
+       patterns, set maps, commits, realignments and resets
+     - FN-TM-01 to FN-TM-04, FN-RG-02, FN-CS-01 to FN-CS-03
    * - ``align``
      - lock, skew sweep 0 to 14 with the collision assertion, coarse delay,
        parity masking and clear

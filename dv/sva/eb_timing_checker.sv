@@ -92,6 +92,136 @@ module eb_timing_checker (
 
 endmodule
 
+module eb_timing_set_checker (
+    input logic                      clk,
+    input logic                      unit_rst_n,
+    input logic                      ports_open,
+    input logic                      crossing_start,
+    input logic                      to_zero,
+    input logic                      commit_now,
+    input logic                      realign,
+    input logic                      length_change,
+    input logic                      empty,
+    input logic [`EB_POSITION_W-1:0] fill_position,
+    input logic [  `EB_LIMITS_W-1:0] set_limits,
+    input logic                      pattern_write,
+    input logic [     `EB_SET_W-1:0] set,
+    input logic                      settled,
+    input logic                      sets_on,
+    input logic                      restart
+);
+
+  // checks start once the reset has reached the unit
+  logic reset_seen;
+  logic rst_n;
+
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && ports_open && reset_seen;
+
+  // verilog_format: off
+  default disable iff ($sampled(!rst_n));
+  // verilog_format: on
+
+  wire [`EB_POSITION_W-1:0] position = empty ? '0 : fill_position;
+
+  // limits committed last, and those in force for the current crossing
+  logic [`EB_LIMITS_W-1:0] committed_reg;
+  logic [`EB_LIMITS_W-1:0] in_force_reg;
+  logic written_reg;
+
+  wire [`EB_LIMITS_W-1:0] in_force_next = commit_now ? set_limits : committed_reg;
+  wire pattern_commit = commit_now && written_reg;
+  wire disruption = crossing_start && to_zero && (realign || length_change || pattern_commit);
+  wire restarts = crossing_start && to_zero && (realign || length_change ||
+      (commit_now && set_limits != committed_reg) || (pattern_commit && in_force_next != '0));
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      committed_reg <= '0;
+      in_force_reg  <= '0;
+      written_reg   <= 1'b0;
+    end else begin
+      if (commit_now) committed_reg <= set_limits;
+      if (crossing_start) in_force_reg <= in_force_next;
+      if (commit_now) written_reg <= 1'b0;
+      if (pattern_write) written_reg <= 1'b1;
+    end
+  end
+
+  function automatic logic [`EB_SET_W-1:0] set_of(logic [`EB_POSITION_W-1:0] p,
+                                                  logic [`EB_LIMITS_W-1:0] limits);
+    if (p != 0 && p <= limits[`EB_LIMIT1]) return 2'd1;
+    if (p != 0 && p <= limits[`EB_LIMIT2]) return 2'd2;
+    if (p != 0 && p <= limits[`EB_LIMIT3]) return 2'd3;
+    return 2'd0;
+  endfunction
+
+  // position 0 on an empty crossing, else one past the crossing before, up to 255
+  a_position_reset :
+  assert property (@(posedge clk) $past(!unit_rst_n) |-> position == (empty ? 0 : 1))
+  else $error("eb_timing: position %0d in the first crossing after reset", position);
+
+  a_position_step :
+  assert property (@(posedge clk) $past(
+      rst_n && crossing_start
+  ) |-> position == (empty ? 0 : ($past(
+      position
+  ) == `EB_POSITION_MAX ? `EB_POSITION_MAX : $past(
+      position
+  ) + 1'b1)))
+  else $error("eb_timing: position %0d after %0d", position, $past(position));
+
+  // the set and the sets-on flag follow the limits in force
+  a_set_map :
+  assert property (@(posedge clk) set == set_of(position, in_force_reg))
+  else $error("eb_timing: set %0d at position %0d", set, position);
+
+  a_sets_on :
+  assert property (@(posedge clk) sets_on == (in_force_reg != '0))
+  else $error("eb_timing: sets-on flag wrong");
+
+  // every coefficient-set field holds for the whole crossing
+  a_fields_stable :
+  assert property (@(posedge clk) $past(
+      rst_n
+  ) && !$past(
+      crossing_start
+  ) |-> $stable(
+      set
+  ) && $stable(
+      settled
+  ) && $stable(
+      sets_on
+  ) && $stable(
+      restart
+  ))
+  else $error("eb_timing: coefficient-set field changed inside a crossing");
+
+  // settled: never at a disruption, set by a crossing of position 0 or 255
+  a_settled_reset :
+  assert property (@(posedge clk) $past(!unit_rst_n) |-> !settled)
+  else $error("eb_timing: settled in the first crossing after reset");
+
+  a_settled_disruption :
+  assert property (@(posedge clk) $past(disruption) |-> !settled)
+  else $error("eb_timing: settled at a disruption boundary");
+
+  a_settled_rise :
+  assert property (@(posedge clk) $past(
+      rst_n && crossing_start && !disruption
+  ) |-> settled == $past(
+      settled || position == 0 || position == `EB_POSITION_MAX
+  ))
+  else $error("eb_timing: settled flag stepped wrong");
+
+  // restart of the positions for the correction
+  a_restart :
+  assert property (@(posedge clk) $past(rst_n && crossing_start) |-> restart == $past(restarts))
+  else $error("eb_timing: restart bit wrong");
+
+endmodule
+
 module eb_timing_accept_checker (
     input logic       clk,
     input logic       unit_rst_n,
@@ -201,4 +331,23 @@ bind eb_timing_tp eb_timing_tp_checker u_tp_checker (
     .armed        (armed),
     .remaining_now(remaining_now),
     .to_zero      (to_zero)
+);
+
+bind eb_timing eb_timing_set_checker u_set_checker (
+    .clk           (clk),
+    .unit_rst_n    (rst_n),
+    .ports_open    (`EB_SVA_PORTS_OPEN),
+    .crossing_start(crossing_start),
+    .to_zero       (to_zero),
+    .commit_now    (commit_now),
+    .realign       (realign),
+    .length_change (length_change),
+    .empty         (empty),
+    .fill_position (fill_position_reg),
+    .set_limits    (set_limits),
+    .pattern_write (pattern_write),
+    .set           (tag_out[`EB_TAG_SET]),
+    .settled       (tag_out[`EB_TAG_SETTLED]),
+    .sets_on       (tag_out[`EB_TAG_SETS_ON]),
+    .restart       (tag_out[`EB_TAG_RESTART])
 );
