@@ -881,7 +881,13 @@ boundary that follows in the next cycle.
 While the commit passes through the pipeline, in cycles ``T0(B)`` to
 ``T0(B) + 127``, writes to shadow registers, to ``COMMIT`` and to the bunch
 pattern are held off: the write handshake is not completed (AWREADY and WREADY
-stay low) until then. ``COMMIT.holdoff`` reads 1 in that time. Reads are never
+stay low) until then. ``COMMIT.holdoff`` reads 1 in that time. While a commit
+is pending (from the cycle after the ``COMMIT`` write handshake until the
+commit takes effect), writes to shadow registers and to ``COMMIT`` are also
+held off in phase 14 of every crossing, and in every cycle before the first BCR
+after reset, so that no such write completes in the cycle in which the commit
+is decided. A write that completes in phase 13 of the last crossing of an
+orbit, or earlier, belongs to the commit at the boundary that follows. Reads are never
 held off, except reads of the bunch pattern. Such a read has its address taken
 like any other read (``ARREADY`` does not wait), and its response waits:
 ``RVALID`` rises only after the hold-off, the copy-back and the clear after
@@ -1596,6 +1602,9 @@ Meeting requests
      - the accept belongs to the crossing of that cycle
    * - AXI write during the commit hold-off
      - handshake delayed to the end of the hold-off, then written
+   * - Shadow write in phase 14 while a commit is pending
+     - handshake delayed to a later cycle, after the commit if the commit is
+       decided in that cycle
    * - AXI write and read of one address in one cycle
      - the order is free: the read returns the old or the new value
    * - Bunch-pattern write during the copy-back or the clear after reset
