@@ -55,6 +55,8 @@ module eb_copy_engine #(
     output wire [               6:0] rd_row,
     input  wire [NUM_SLICES*256-1:0] sample_row,
     input  wire [NUM_SLICES*256-1:0] result_row,
+    output wire [               6:0] set_row,
+    input  wire [     `EB_SET_W-1:0] set_entry,
 
     output wire                           copy_wr_valid,
     output wire [      DERAND_ADDR_W-1:0] copy_wr_addr,
@@ -67,6 +69,7 @@ module eb_copy_engine #(
     output wire [ `EB_ECR_COUNT_W-1:0] desc_ecr,
     output wire [  `EB_CROSSING_W-1:0] desc_crossing,
     output wire [     `EB_INDEX_W-1:0] desc_central,
+    output wire [       `EB_SET_W-1:0] desc_set,
     output wire                        desc_test_pulse,
     output wire [    `EB_WINDOW_W-1:0] desc_window,
     output wire [    `EB_WINDOW_W-1:0] desc_pre,
@@ -119,6 +122,7 @@ module eb_copy_engine #(
   reg work_accept_lost_reg;
   reg [`EB_RO_LATENCY_W:0] work_span_reg;
   reg [`EB_INDEX_W-1:0] work_central_reg;
+  reg [`EB_SET_W-1:0] work_set_reg;
   reg [`EB_INDEX_W-1:0] work_oldest_reg;
   reg [WORDS_W-1:0] work_words_reg;
   reg [DERAND_ADDR_W-1:0] work_base_reg;
@@ -225,8 +229,12 @@ module eb_copy_engine #(
     end
     age_reg   <= now_index - work_oldest_reg;
     since_reg <= since_reset;
+    // The ring entry of the central row reads valid from CE_AGE on. It is
+    // rewritten only after the oldest row has aged past the limit, so a take
+    // that passes the age check never sees the set of a later crossing.
     if (take_copy) begin
       work_base_reg <= write_ptr_reg;
+      work_set_reg  <= set_entry;
     end
   end
 
@@ -312,6 +320,7 @@ module eb_copy_engine #(
   endgenerate
 
   assign rd_row           = issue_row_reg;
+  assign set_row          = work_central_reg[6:0];
 
   assign queue_pop        = take_lost || take_copy;
   assign run_pop          = take_run;
@@ -330,6 +339,7 @@ module eb_copy_engine #(
   assign desc_ecr         = take_run ? run_ecr : work_ecr_reg;
   assign desc_crossing    = take_run ? {`EB_CROSSING_W{1'b0}} : work_crossing_reg;
   assign desc_central     = (take_run || take_lost) ? {`EB_INDEX_W{1'b0}} : work_central_reg;
+  assign desc_set         = (take_run || take_lost) ? {`EB_SET_W{1'b0}} : work_set_reg;
   assign desc_test_pulse  = take_run ? run_test_pulse : work_test_pulse_reg;
   assign desc_window      = take_run ? run_window : work_window_reg;
   assign desc_pre         = take_run ? run_pre : work_pre_reg;

@@ -5,13 +5,15 @@
 // result macros addressed by the low bits of the crossing index, and channel c
 // lands in macro c/4, slot c%4, written with the bit mask as the channel
 // passes. A read of one row of the four macros returns the 16 slots of a
-// crossing.
+// crossing. A ring of flip-flops beside the macros keeps the coefficient set
+// of each row, written with the sample word of channel 0.
 module eb_pipe_mem #(
     parameter NUM_SLICES = 16
 ) (
     input wire clk,
 
-    // Writes use the phase, the row bits of the index and the valid bit.
+    // Writes use the phase, the row bits of the index, the set and the valid
+    // bit.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [            `EB_TAG_W-1:0] tag_24,
     input wire [            `EB_TAG_W-1:0] tag_79,
@@ -23,7 +25,10 @@ module eb_pipe_mem #(
     input  wire [    NUM_SLICES-1:0] rd_result_en,
     input  wire [               6:0] rd_row,
     output wire [NUM_SLICES*256-1:0] sample_row,
-    output wire [NUM_SLICES*256-1:0] result_row
+    output wire [NUM_SLICES*256-1:0] result_row,
+
+    input  wire [          6:0] set_row,
+    output wire [`EB_SET_W-1:0] set_entry
 );
 
   localparam MACROS = 4;
@@ -83,5 +88,18 @@ module eb_pipe_mem #(
       end
     end
   endgenerate
+
+  // set ring
+  reg [`EB_SET_W-1:0] set_ring[0:`EB_PIPE_DEPTH-1];
+  reg [`EB_SET_W-1:0] set_entry_reg;
+
+  always @(posedge clk) begin
+    if (tag_24[`EB_TAG_VALID] && (sample_phase == {`EB_PHASE_W{1'b0}})) begin
+      set_ring[sample_index[6:0]] <= tag_24[`EB_TAG_SET];
+    end
+    set_entry_reg <= set_ring[set_row];
+  end
+
+  assign set_entry = set_entry_reg;
 
 endmodule

@@ -189,6 +189,8 @@ module eb_readout #(
   wire [               6:0] rd_row;
   wire [NUM_SLICES*256-1:0] sample_row;
   wire [NUM_SLICES*256-1:0] result_row;
+  wire [               6:0] set_row;
+  wire [     `EB_SET_W-1:0] set_entry;
 
   eb_pipe_mem #(
       .NUM_SLICES(NUM_SLICES)
@@ -202,7 +204,9 @@ module eb_readout #(
       .rd_result_en(rd_result_en),
       .rd_row      (rd_row),
       .sample_row  (sample_row),
-      .result_row  (result_row)
+      .result_row  (result_row),
+      .set_row     (set_row),
+      .set_entry   (set_entry)
   );
 
   // copy engine
@@ -221,6 +225,7 @@ module eb_readout #(
   wire [ `EB_ECR_COUNT_W-1:0] desc_ecr;
   wire [  `EB_CROSSING_W-1:0] desc_crossing;
   wire [     `EB_INDEX_W-1:0] desc_central;
+  wire [       `EB_SET_W-1:0] desc_set;
   wire                        desc_test_pulse;
   wire [    `EB_WINDOW_W-1:0] desc_window;
   wire [    `EB_WINDOW_W-1:0] desc_pre;
@@ -273,6 +278,8 @@ module eb_readout #(
       .rd_row          (rd_row),
       .sample_row      (sample_row),
       .result_row      (result_row),
+      .set_row         (set_row),
+      .set_entry       (set_entry),
       .copy_wr_valid   (copy_wr_valid),
       .copy_wr_addr    (copy_wr_addr),
       .copy_wr_data    (copy_wr_data),
@@ -283,6 +290,7 @@ module eb_readout #(
       .desc_ecr        (desc_ecr),
       .desc_crossing   (desc_crossing),
       .desc_central    (desc_central),
+      .desc_set        (desc_set),
       .desc_test_pulse (desc_test_pulse),
       .desc_window     (desc_window),
       .desc_pre        (desc_pre),
@@ -343,6 +351,7 @@ module eb_readout #(
       .desc_ecr        (desc_ecr),
       .desc_crossing   (desc_crossing),
       .desc_central    (desc_central),
+      .desc_set        (desc_set),
       .desc_test_pulse (desc_test_pulse),
       .desc_window     (desc_window),
       .desc_pre        (desc_pre),
