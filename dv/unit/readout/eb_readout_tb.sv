@@ -59,6 +59,7 @@ module eb_readout_tb;
     kind_t   kind;
     accept_t acc;
     int      words;
+    bit      ring_overwritten;
   } expect_t;
 
   // DUT ports
@@ -134,7 +135,9 @@ module eb_readout_tb;
   // Every halfword encodes the crossing it belongs to (counted over the whole
   // run, across resets) and its channel, so a row from the wrong crossing or
   // channel shows up as a mismatch. About one word in sixteen has the
-  // above-threshold or identified bit set.
+  // above-threshold or identified bit set, except in 12 quiet crossings out of
+  // every 64, where no word has, so that zero-suppressed windows with no
+  // passing channel occur.
   function automatic logic [31:0] mix(longint abs_crossing, int channel, int salt);
     logic [31:0] h;
     h = abs_crossing[31:0] * 32'h9E3779B1 ^ (channel * 32'h85EBCA77) ^ (salt * 32'hC2B2AE3D);
@@ -146,14 +149,24 @@ module eb_readout_tb;
     return h;
   endfunction
 
+  function automatic bit quiet(longint abs_crossing);
+    return (abs_crossing % 64) < 12;
+  endfunction
+
   function automatic logic [15:0] sample_value(longint abs_crossing, int channel);
     logic [31:0] h = mix(abs_crossing, channel, 1);
-    return {h[31:28] == 4'd0, h[14:0]};
+    return {(h[31:28] == 4'd0) && !quiet(abs_crossing), h[14:0]};
   endfunction
 
   function automatic logic [15:0] result_value(longint abs_crossing, int channel);
     logic [31:0] h = mix(abs_crossing, channel, 2);
-    return {1'b0, h[14:11], h[31:28] == 4'd0, h[9:0]};
+    return {1'b0, h[14:11], (h[31:28] == 4'd0) && !quiet(abs_crossing), h[9:0]};
+  endfunction
+
+  // coefficient set of every crossing, carried by its tag
+  function automatic logic [1:0] set_value(longint abs_crossing);
+    logic [31:0] h = mix(abs_crossing, 0, 3);
+    return h[17:16];
   endfunction
 
   // test knobs, set by the scenario
@@ -231,6 +244,9 @@ module eb_readout_tb;
   int                  count_busy_fill;
   int                  count_busy_queue;
   int                  count_idle;
+  int                  count_set              [      4];
+  int                  count_zs_none;
+  int                  count_ring_overwritten;
   bit                  first_cycle;
   longint              wrap_start;
 
@@ -306,6 +322,8 @@ module eb_readout_tb;
       tag[`EB_TAG_COMMIT]      = gen_commit;
       tag[`EB_TAG_SYNC]        = 1'b1;
       tag[`EB_TAG_VALID]       = 1'b1;
+      tag[`EB_TAG_SET]         = set_value(gen_abs);
+      tag[`EB_TAG_SETS_ON]     = 1'b1;
       tag_0                    = tag;
       for (int i = HISTORY - 1; i > 0; i--) begin
         tag_history[i] = tag_history[i-1];
@@ -414,6 +432,7 @@ module eb_readout_tb;
     expect_t e;
     longint  oldest;
     longint  age;
+    longint  central;
     if ((order_model.size() == 0) || order_model[0]) begin
       $error("queue popped while the oldest item is %s",
              (order_model.size() == 0) ? "absent" : "a run");
@@ -421,10 +440,15 @@ module eb_readout_tb;
       return;
     end
     void'(order_model.pop_front());
-    e.acc   = queue_model.pop_front();
-    oldest  = e.acc.abs_crossing - e.acc.latency - e.acc.pre;
-    age     = gen_abs - oldest;
+    e.acc = queue_model.pop_front();
+    oldest = e.acc.abs_crossing - e.acc.latency - e.acc.pre;
+    age = gen_abs - oldest;
     e.words = (e.acc.window + 1) * GROUPS;
+    // The set ring entry of the central crossing was rewritten by a crossing
+    // with a nonzero set, so a stale read would show in the header.
+    central = e.acc.abs_crossing - e.acc.latency;
+    e.ring_overwritten = (central >= reset_abs) && (gen_abs - central >= 130) &&
+        (set_value(central + 128) != 0);
     if (oldest < reset_abs) begin
       e.kind = KIND_DATA_LOST;
     end else if (age <= AGE_LIMIT) begin
@@ -457,6 +481,7 @@ module eb_readout_tb;
       e.acc.event_number = (run.first.event_number + i) % (1 << 24);
       e.acc.accept_lost = (i == 0) && run.first.accept_lost;
       e.words = 0;
+      e.ring_overwritten = 1'b0;
       expected.push_back(e);
     end
   endtask
@@ -480,7 +505,7 @@ module eb_readout_tb;
     out.delete();
     out.push_back({
                   8'hEB,
-                  8'h01,
+                  8'h02,
                   8'(e.acc.ecr),
                   24'(e.acc.event_number),
                   4'h0,
@@ -494,7 +519,8 @@ module eb_readout_tb;
                   1'b0,
                   8'(e.acc.latency),
                   flags,
-                  4'h0,
+                  2'b00,
+                  empty ? 2'b00 : set_value(central),
                   empty ? 12'h000 : central_index,
                   16'h0000
                   });
@@ -567,9 +593,12 @@ module eb_readout_tb;
     end else if (lost) begin
       count_data_lost++;
       if (e.acc.first_cycle) count_first_cycle_lost++;
+      if (e.ring_overwritten) count_ring_overwritten++;
     end else begin
       count_data++;
       if (e.acc.zs) count_zs_events++;
+      if (e.acc.zs && (want.size() == 3)) count_zs_none++;
+      count_set[set_value(e.acc.abs_crossing-e.acc.latency)]++;
     end
     if (measure && (e.kind != KIND_OVERFLOW)) begin
       if (lost) measured_data_lost++;
@@ -1018,6 +1047,10 @@ module eb_readout_tb;
         count_first_cycle_lost, count_lost_flag, count_long_runs);
     $display("busy checked in %0d cycles: %0d busy by fill, %0d busy by queue, %0d not busy",
              count_busy_checks, count_busy_fill, count_busy_queue, count_idle);
+    $display(
+        "sets of events with data: %0d/%0d/%0d/%0d, %0d zero-suppressed with no channel passing, %0d data lost past a set ring rewrite",
+        count_set[0], count_set[1], count_set[2], count_set[3], count_zs_none,
+        count_ring_overwritten);
     if (copy_count != 0) begin
       $display("target load: copy %0.1f cycles mean, %0d max, decision to descriptor",
                real'(copy_cycles_sum) / copy_count, copy_cycles_max);
@@ -1031,7 +1064,8 @@ module eb_readout_tb;
 
     if (count_data == 0 || count_data_lost == 0 || count_overflow == 0 || count_zs_events == 0 ||
         count_first_cycle_lost < 5 || count_lost_flag == 0 || count_long_runs == 0 || count_busy_fill == 0 ||
-        count_busy_queue == 0 || count_idle == 0) begin
+        count_busy_queue == 0 || count_idle == 0 || count_set[0] == 0 || count_set[1] == 0 ||
+        count_set[2] == 0 || count_set[3] == 0 || count_zs_none == 0 || count_ring_overwritten == 0) begin
       $error("a scenario did not happen");
       errors++;
     end
