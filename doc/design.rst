@@ -277,10 +277,11 @@ Set ring of the readout
 ``eb_readout`` keeps 128 two-bit entries in flip-flops, addressed by the low
 seven bits of the index, written at offset 24 of channel 0 of every crossing
 with the set of ``tag_24``, in the same cycle that the first sample word of
-that crossing enters the pipeline memory. The copy engine reads the entry of
-the central index for an event with records, so the ring is checked by the
-same age and never-written rules as the rows, and the output stage puts it in
-header beat 1.
+that crossing enters the pipeline memory. The ring sits in ``eb_pipe_mem``
+beside the macros and has no reset, like the rows. The copy engine reads the
+entry of the central index for an event with records, so the ring is checked
+by the same age and never-written rules as the rows, and the output stage puts
+it in header beat 1. Overflow and data-lost descriptors carry set 0.
 
 Learning
 ~~~~~~~~
