@@ -15,6 +15,7 @@ module eb_event_out_formal #(
     input logic [    `EB_ECR_COUNT_W-1:0] desc_ecr,
     input logic [     `EB_CROSSING_W-1:0] desc_crossing,
     input logic [        `EB_INDEX_W-1:0] desc_central,
+    input logic [          `EB_SET_W-1:0] desc_set,
     input logic                           desc_test_pulse,
     input logic [       `EB_WINDOW_W-1:0] desc_window,
     input logic [       `EB_WINDOW_W-1:0] desc_pre,
@@ -95,6 +96,7 @@ module eb_event_out_formal #(
       .desc_ecr        (desc_ecr),
       .desc_crossing   (desc_crossing),
       .desc_central    (desc_central),
+      .desc_set        (desc_set),
       .desc_test_pulse (desc_test_pulse),
       .desc_window     (desc_window),
       .desc_pre        (desc_pre),
@@ -129,6 +131,7 @@ module eb_event_out_formal #(
     logic [`EB_RO_LATENCY_W-1:0] latency;
     logic                        zs;
     logic                        run;
+    logic [`EB_SET_W-1:0]        set;
   } stamp_t;
 
   function automatic logic header0_ok(input stamp_t stamp, input logic [63:0] beat);
@@ -139,7 +142,7 @@ module eb_event_out_formal #(
   function automatic logic header1_ok(input stamp_t stamp, input logic [63:0] beat);
     return beat[55:53] == stamp.window && beat[52:50] == stamp.pre && beat[49] == stamp.zs &&
         beat[47:40] == {1'b0, stamp.latency} && beat[32+`EB_EVFLAG_OVERFLOW] == stamp.run &&
-        beat[32+`EB_EVFLAG_TEST_PULSE] == stamp.test_pulse;
+        beat[32+`EB_EVFLAG_TEST_PULSE] == stamp.test_pulse && beat[`EB_HEADER1_SET] == stamp.set;
   endfunction
 
   function automatic logic trailer_ok(input stamp_t stamp, input logic [63:0] beat);
@@ -152,7 +155,7 @@ module eb_event_out_formal #(
     return first.event_number + EVENT_W'(offset) == stamp.event_number && first.ecr == stamp.ecr &&
         first.crossing == stamp.crossing && first.test_pulse == stamp.test_pulse &&
         first.window == stamp.window && first.pre == stamp.pre && first.latency == stamp.latency &&
-        first.zs == stamp.zs && first.run == stamp.run;
+        first.zs == stamp.zs && first.run == stamp.run && first.set == stamp.set;
   endfunction
 
   // stream port
@@ -226,7 +229,8 @@ module eb_event_out_formal #(
           pre: u_event_out.cur_pre_reg,
           latency: u_event_out.cur_latency_reg,
           zs: u_event_out.cur_zs_reg,
-          run: u_event_out.cur_overflow_reg
+          run: u_event_out.cur_overflow_reg,
+          set: u_event_out.cur_set_reg
       };
 
   // Events taken from the descriptor FIFO and not yet through the port
@@ -278,7 +282,8 @@ module eb_event_out_formal #(
             pre: desc_pre,
             latency: desc_latency,
             zs: desc_zs,
-            run: desc_overflow
+            run: desc_overflow,
+            set: desc_set
         };
       end else if (waiting_reg && desc_pop) begin
         if (desc_ahead_reg == '0) begin
@@ -362,7 +367,8 @@ module eb_event_out_formal #(
           run:
           u_event_out.desc_overflow_mem[
           DESC_PTR_W'(u_event_out.desc_rd_ptr_reg+desc_ahead_reg)
-          ]
+          ],
+          set: u_event_out.desc_set_mem[DESC_PTR_W'(u_event_out.desc_rd_ptr_reg+desc_ahead_reg)]
       };
 
   logic [COUNT_W-1:0] waiting_count;

@@ -27,6 +27,7 @@ module eb_readout_front_formal #(
     input logic [$clog2(DERAND_DEPTH+1)-1:0] free_words,
     input logic [        NUM_SLICES*256-1:0] sample_row,
     input logic [        NUM_SLICES*256-1:0] result_row,
+    input logic [             `EB_SET_W-1:0] set_entry,
     input logic                              pick,
     input logic                              pick_run
 );
@@ -172,6 +173,7 @@ module eb_readout_front_formal #(
   wire [            NUM_SLICES-1:0] rd_sample_en;
   wire [            NUM_SLICES-1:0] rd_result_en;
   wire [                       6:0] rd_row;
+  wire [                       6:0] set_row;
   wire                              reserve_valid;
   wire [$clog2(DERAND_DEPTH+1)-1:0] reserve_words;
   wire                              copy_wr_valid;
@@ -183,6 +185,7 @@ module eb_readout_front_formal #(
   wire [       `EB_ECR_COUNT_W-1:0] desc_ecr;
   wire [        `EB_CROSSING_W-1:0] desc_crossing;
   wire [           `EB_INDEX_W-1:0] desc_central;
+  wire [             `EB_SET_W-1:0] desc_set;
   wire                              desc_test_pulse;
   wire [          `EB_WINDOW_W-1:0] desc_window;
   wire [          `EB_WINDOW_W-1:0] desc_pre;
@@ -235,6 +238,8 @@ module eb_readout_front_formal #(
       .rd_row          (rd_row),
       .sample_row      (sample_row),
       .result_row      (result_row),
+      .set_row         (set_row),
+      .set_entry       (set_entry),
       .copy_wr_valid   (copy_wr_valid),
       .copy_wr_addr    (copy_wr_addr),
       .copy_wr_data    (copy_wr_data),
@@ -245,6 +250,7 @@ module eb_readout_front_formal #(
       .desc_ecr        (desc_ecr),
       .desc_crossing   (desc_crossing),
       .desc_central    (desc_central),
+      .desc_set        (desc_set),
       .desc_test_pulse (desc_test_pulse),
       .desc_window     (desc_window),
       .desc_pre        (desc_pre),
@@ -390,7 +396,8 @@ module eb_readout_front_formal #(
       a_push_space : assert (!desc_push || desc_space);
       a_descriptor_shape :
       assert (!desc_push || (desc_count != '0 && (desc_overflow || desc_count == COUNT_W'(1)) &&
-          !(desc_overflow && desc_data_lost) && (!desc_overflow || desc_crossing == '0)));
+          !(desc_overflow && desc_data_lost) && (!desc_overflow || desc_crossing == '0) &&
+          (!(desc_overflow || desc_data_lost) || (desc_central == '0 && desc_set == '0))));
     end
   end
 
