@@ -11,9 +11,11 @@ module eb_fir #(
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
-    // only the phase, commit, test-pulse and valid fields of the tag are used
+    // only the phase, commit, test-pulse, valid and set fields are used
     /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [     `EB_TAG_W-1:0] tag_23,
     input  wire [     `EB_TAG_W-1:0] tag_24,
+    input  wire [     `EB_TAG_W-1:0] tag_53,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [       `EB_D_W-1:0] ped_d,
     input  wire                      ped_mask,
@@ -21,6 +23,8 @@ module eb_fir #(
     input  wire [    `EB_CORR_W-1:0] corr,
     input  wire                      cfg_write,
     input  wire                      cfg_read,
+    input  wire                      cfg_set_write,
+    input  wire                      cfg_set_read,
     input  wire [`EB_CFG_ADDR_W-1:0] cfg_addr,
     // the coefficient words leave bits 31:26 and 15:10 unused
     /* verilator lint_off UNUSEDSIGNAL */
@@ -37,10 +41,15 @@ module eb_fir #(
 );
 
   localparam CHANNELS = `EB_CHANNELS_PER_SLICE;
+  localparam SETS = `EB_SETS;
+  localparam SET_W = `EB_SET_W;
+  localparam ENTRIES = CHANNELS * SETS;
+  localparam ENTRY_W = 4 + SET_W;
   localparam TAPS = 5;
   localparam HISTORY = TAPS - 1;
   localparam D_W = `EB_D_W;
   localparam COEF_W = `EB_COEF_W;
+  localparam COEFS_W = TAPS * COEF_W;
   localparam DROP_W = `EB_DROP_W;
   localparam SUM_W = `EB_FIR_SUM_W;
   localparam Y_W = `EB_Y_W;
@@ -57,7 +66,12 @@ module eb_fir #(
   localparam LOW_FIELD_LSB = 0;
   localparam HIGH_FIELD_LSB = 16;
   localparam DROP_LSB = 16;
-  localparam [COEF_W-1:0] A2_DEFAULT = 1;
+
+  // a set entry holds a0 in its low bits up to a4 in its high bits
+  localparam A0_LSB = 0;
+  localparam A2_LSB = 2 * COEF_W;
+  localparam A4_LSB = 4 * COEF_W;
+  localparam [COEFS_W-1:0] SET_DEFAULT = {{(COEFS_W - A2_LSB - 1) {1'b0}}, 1'b1, {A2_LSB{1'b0}}};
 
   // cycles from the tap products to the output register
   localparam SIDE_DELAY = 5;
@@ -66,26 +80,29 @@ module eb_fir #(
   localparam CORR_DROP_STAGE = 1;
 
   integer i;
+  integer k;
 
-  // configuration bus decode
+  // configuration bus decode, set 0 through the channel words
   wire [3:0] cfg_channel = cfg_addr[`EB_CFG_CHANNEL];
   wire [3:0] cfg_word = cfg_addr[`EB_CFG_WORD];
+  wire [SET_W-1:0] cfg_set = cfg_addr[`EB_SET_WORD_SET];
+  wire [1:0] cfg_field = cfg_addr[`EB_SET_WORD_FIELD];
   wire cfg_hit = (cfg_addr[`EB_CFG_SLICE] == SLICE_ID) && (cfg_channel < CHANNELS);
   wire cfg_write_hit = cfg_write && cfg_hit;
+  wire cfg_set_hit = cfg_hit && (cfg_set != 0) && (cfg_field != 2'd3);
 
-  // per-channel shadow and active coefficients
-  reg [COEF_W-1:0] shadow_a0_reg[0:CHANNELS-1];
-  reg [COEF_W-1:0] shadow_a1_reg[0:CHANNELS-1];
-  reg [COEF_W-1:0] shadow_a2_reg[0:CHANNELS-1];
-  reg [COEF_W-1:0] shadow_a3_reg[0:CHANNELS-1];
-  reg [COEF_W-1:0] shadow_a4_reg[0:CHANNELS-1];
+  wire channel_coef_word = (cfg_word == `EB_WORD_COEF01) || (cfg_word == `EB_WORD_COEF23) ||
+      (cfg_word == `EB_WORD_COEF4);
+  wire coef_write = (cfg_write_hit && channel_coef_word) || (cfg_set_write && cfg_set_hit);
+  wire [1:0] channel_field = (cfg_word == `EB_WORD_COEF01) ? `EB_SET_FIELD_COEF01 :
+      (cfg_word == `EB_WORD_COEF23) ? `EB_SET_FIELD_COEF23 : `EB_SET_FIELD_COEF4;
+  wire [1:0] write_field = cfg_set_write ? cfg_field : channel_field;
+  wire [ENTRY_W-1:0] write_entry = {cfg_channel, cfg_set_write ? cfg_set : {SET_W{1'b0}}};
+
+  // shadow and active coefficients by {channel, set}, drop by channel
+  reg [COEFS_W-1:0] shadow_coef_reg[0:ENTRIES-1];
+  reg [COEFS_W-1:0] active_coef_reg[0:ENTRIES-1];
   reg [DROP_W-1:0] shadow_drop_reg[0:CHANNELS-1];
-
-  reg [COEF_W-1:0] active_a0_reg[0:CHANNELS-1];
-  reg [COEF_W-1:0] active_a1_reg[0:CHANNELS-1];
-  reg [COEF_W-1:0] active_a2_reg[0:CHANNELS-1];
-  reg [COEF_W-1:0] active_a3_reg[0:CHANNELS-1];
-  reg [COEF_W-1:0] active_a4_reg[0:CHANNELS-1];
   reg [DROP_W-1:0] active_drop_reg[0:CHANNELS-1];
 
   // per-channel history, newest sample in the low bits
@@ -102,56 +119,78 @@ module eb_fir #(
   // learning must not see masked, test-pulse or played-back samples
   wire taint = ped_mask || tag_24[`EB_TAG_TEST_PULSE] || ped_played;
 
-  // shadow writes and commit
+  // shadow writes and commit of all four sets
   always @(posedge clk) begin
     if (!rst_n) begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        shadow_coef_reg[i] <= SET_DEFAULT;
+        active_coef_reg[i] <= SET_DEFAULT;
+      end
       for (i = 0; i < CHANNELS; i = i + 1) begin
-        shadow_a0_reg[i]   <= {COEF_W{1'b0}};
-        shadow_a1_reg[i]   <= {COEF_W{1'b0}};
-        shadow_a2_reg[i]   <= A2_DEFAULT;
-        shadow_a3_reg[i]   <= {COEF_W{1'b0}};
-        shadow_a4_reg[i]   <= {COEF_W{1'b0}};
         shadow_drop_reg[i] <= {DROP_W{1'b0}};
-        active_a0_reg[i]   <= {COEF_W{1'b0}};
-        active_a1_reg[i]   <= {COEF_W{1'b0}};
-        active_a2_reg[i]   <= A2_DEFAULT;
-        active_a3_reg[i]   <= {COEF_W{1'b0}};
-        active_a4_reg[i]   <= {COEF_W{1'b0}};
         active_drop_reg[i] <= {DROP_W{1'b0}};
       end
     end else begin
       if (commit) begin
-        active_a0_reg[index]   <= shadow_a0_reg[index];
-        active_a1_reg[index]   <= shadow_a1_reg[index];
-        active_a2_reg[index]   <= shadow_a2_reg[index];
-        active_a3_reg[index]   <= shadow_a3_reg[index];
-        active_a4_reg[index]   <= shadow_a4_reg[index];
+        for (k = 0; k < SETS; k = k + 1) begin
+          active_coef_reg[{index, k[SET_W-1:0]}] <= shadow_coef_reg[{index, k[SET_W-1:0]}];
+        end
         active_drop_reg[index] <= shadow_drop_reg[index];
       end
 
-      if (cfg_write_hit) begin
-        case (cfg_word)
-          `EB_WORD_COEF01: begin
-            if (cfg_wstrb[0]) shadow_a0_reg[cfg_channel][7:0] <= cfg_wdata[7:0];
-            if (cfg_wstrb[1]) shadow_a0_reg[cfg_channel][COEF_W-1:8] <= cfg_wdata[COEF_W-1:8];
-            if (cfg_wstrb[2]) shadow_a1_reg[cfg_channel][7:0] <= cfg_wdata[23:16];
+      if (coef_write) begin
+        case (write_field)
+          `EB_SET_FIELD_COEF01: begin
+            if (cfg_wstrb[0]) shadow_coef_reg[write_entry][A0_LSB+:8] <= cfg_wdata[7:0];
+            if (cfg_wstrb[1])
+              shadow_coef_reg[write_entry][A0_LSB+8+:COEF_W-8] <= cfg_wdata[COEF_W-1:8];
+            if (cfg_wstrb[2]) shadow_coef_reg[write_entry][A0_LSB+COEF_W+:8] <= cfg_wdata[23:16];
             if (cfg_wstrb[3])
-              shadow_a1_reg[cfg_channel][COEF_W-1:8] <= cfg_wdata[HIGH_FIELD_LSB+COEF_W-1:24];
+              shadow_coef_reg[write_entry][A0_LSB+COEF_W+8+:COEF_W-8] <=
+                  cfg_wdata[HIGH_FIELD_LSB+COEF_W-1:24];
           end
-          `EB_WORD_COEF23: begin
-            if (cfg_wstrb[0]) shadow_a2_reg[cfg_channel][7:0] <= cfg_wdata[7:0];
-            if (cfg_wstrb[1]) shadow_a2_reg[cfg_channel][COEF_W-1:8] <= cfg_wdata[COEF_W-1:8];
-            if (cfg_wstrb[2]) shadow_a3_reg[cfg_channel][7:0] <= cfg_wdata[23:16];
+          `EB_SET_FIELD_COEF23: begin
+            if (cfg_wstrb[0]) shadow_coef_reg[write_entry][A2_LSB+:8] <= cfg_wdata[7:0];
+            if (cfg_wstrb[1])
+              shadow_coef_reg[write_entry][A2_LSB+8+:COEF_W-8] <= cfg_wdata[COEF_W-1:8];
+            if (cfg_wstrb[2]) shadow_coef_reg[write_entry][A2_LSB+COEF_W+:8] <= cfg_wdata[23:16];
             if (cfg_wstrb[3])
-              shadow_a3_reg[cfg_channel][COEF_W-1:8] <= cfg_wdata[HIGH_FIELD_LSB+COEF_W-1:24];
+              shadow_coef_reg[write_entry][A2_LSB+COEF_W+8+:COEF_W-8] <=
+                  cfg_wdata[HIGH_FIELD_LSB+COEF_W-1:24];
           end
-          `EB_WORD_COEF4: begin
-            if (cfg_wstrb[0]) shadow_a4_reg[cfg_channel][7:0] <= cfg_wdata[7:0];
-            if (cfg_wstrb[1]) shadow_a4_reg[cfg_channel][COEF_W-1:8] <= cfg_wdata[COEF_W-1:8];
-            if (cfg_wstrb[2]) shadow_drop_reg[cfg_channel] <= cfg_wdata[DROP_LSB+:DROP_W];
+          default: begin
+            if (cfg_wstrb[0]) shadow_coef_reg[write_entry][A4_LSB+:8] <= cfg_wdata[7:0];
+            if (cfg_wstrb[1])
+              shadow_coef_reg[write_entry][A4_LSB+8+:COEF_W-8] <= cfg_wdata[COEF_W-1:8];
+            if (cfg_wstrb[2] && !cfg_set_write)
+              shadow_drop_reg[cfg_channel] <= cfg_wdata[DROP_LSB+:DROP_W];
           end
-          default: ;
         endcase
+      end
+    end
+  end
+
+  // Preselection, one cycle ahead: tag_23 is the coming tag_24, and tag_53
+  // carries the crossing two before it, which is the centre crossing of the
+  // coming y. A commit must take the shadow values, as it loads them.
+  wire [3:0] next_channel = tag_23[`EB_TAG_PHASE];
+  wire next_valid = tag_23[`EB_TAG_VALID] && (next_channel < CHANNELS);
+  wire [3:0] next_index = next_valid ? next_channel : 4'd0;
+  wire next_commit = next_valid && tag_23[`EB_TAG_COMMIT];
+  wire [ENTRY_W-1:0] next_entry = {next_index, tag_53[`EB_TAG_SET]};
+
+  reg [COEFS_W-1:0] preselect_coef_reg;
+  reg [SETS-1:0] set_differs_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      preselect_coef_reg <= SET_DEFAULT;
+      set_differs_reg    <= {SETS{1'b0}};
+    end else begin
+      preselect_coef_reg <= next_commit ? shadow_coef_reg[next_entry] : active_coef_reg[next_entry];
+      for (k = 0; k < SETS; k = k + 1) begin
+        set_differs_reg[k] <= shadow_coef_reg[{next_index, k[SET_W-1:0]}] !=
+            active_coef_reg[{next_index, k[SET_W-1:0]}];
       end
     end
   end
@@ -195,11 +234,7 @@ module eb_fir #(
       tap_d_reg[0] <= ped_d;
       for (i = 1; i < TAPS; i = i + 1) tap_d_reg[i] <= history_d_now[(i-1)*D_W+:D_W];
 
-      tap_coef_reg[0]  <= commit ? shadow_a0_reg[index] : active_a0_reg[index];
-      tap_coef_reg[1]  <= commit ? shadow_a1_reg[index] : active_a1_reg[index];
-      tap_coef_reg[2]  <= commit ? shadow_a2_reg[index] : active_a2_reg[index];
-      tap_coef_reg[3]  <= commit ? shadow_a3_reg[index] : active_a3_reg[index];
-      tap_coef_reg[4]  <= commit ? shadow_a4_reg[index] : active_a4_reg[index];
+      for (i = 0; i < TAPS; i = i + 1) tap_coef_reg[i] <= preselect_coef_reg[i*COEF_W+:COEF_W];
       drop_pipe_reg[0] <= commit ? shadow_drop_reg[index] : active_drop_reg[index];
       m5_pipe_reg[0]   <= ped_mask || (|history_mask_now);
       t5_pipe_reg[0]   <= taint || (|history_taint_now);
@@ -227,12 +262,8 @@ module eb_fir #(
   reg setup_changed_reg;
   reg [`EB_PHASE_W-1:0] setup_channel_reg;
 
-  wire setup_differs = (shadow_a0_reg[index] != active_a0_reg[index]) ||
-      (shadow_a1_reg[index] != active_a1_reg[index]) ||
-      (shadow_a2_reg[index] != active_a2_reg[index]) ||
-      (shadow_a3_reg[index] != active_a3_reg[index]) ||
-      (shadow_a4_reg[index] != active_a4_reg[index]) ||
-      (shadow_drop_reg[index] != active_drop_reg[index]);
+  // the set compares were made a cycle ahead for the same channel
+  wire setup_differs = (|set_differs_reg) || (shadow_drop_reg[index] != active_drop_reg[index]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -376,28 +407,32 @@ module eb_fir #(
   reg [31:0] cfg_rdata_reg;
   reg [31:0] read_value;
 
+  wire [ENTRY_W-1:0] read_entry = {cfg_channel, cfg_set_read ? cfg_set : {SET_W{1'b0}}};
+  wire [COEFS_W-1:0] read_coef = shadow_coef_reg[read_entry];
+  wire read_hit = (cfg_read && cfg_hit && channel_coef_word) || (cfg_set_read && cfg_set_hit);
+  wire [1:0] read_field = cfg_set_read ? cfg_field : channel_field;
+
   always @(*) begin
     read_value = 32'd0;
-    case (cfg_word)
-      `EB_WORD_COEF01: begin
-        read_value[LOW_FIELD_LSB+:COEF_W]  = shadow_a0_reg[cfg_channel];
-        read_value[HIGH_FIELD_LSB+:COEF_W] = shadow_a1_reg[cfg_channel];
+    case (read_field)
+      `EB_SET_FIELD_COEF01: begin
+        read_value[LOW_FIELD_LSB+:COEF_W]  = read_coef[A0_LSB+:COEF_W];
+        read_value[HIGH_FIELD_LSB+:COEF_W] = read_coef[A0_LSB+COEF_W+:COEF_W];
       end
-      `EB_WORD_COEF23: begin
-        read_value[LOW_FIELD_LSB+:COEF_W]  = shadow_a2_reg[cfg_channel];
-        read_value[HIGH_FIELD_LSB+:COEF_W] = shadow_a3_reg[cfg_channel];
+      `EB_SET_FIELD_COEF23: begin
+        read_value[LOW_FIELD_LSB+:COEF_W]  = read_coef[A2_LSB+:COEF_W];
+        read_value[HIGH_FIELD_LSB+:COEF_W] = read_coef[A2_LSB+COEF_W+:COEF_W];
       end
-      `EB_WORD_COEF4: begin
-        read_value[LOW_FIELD_LSB+:COEF_W] = shadow_a4_reg[cfg_channel];
-        read_value[DROP_LSB+:DROP_W]      = shadow_drop_reg[cfg_channel];
+      default: begin
+        read_value[LOW_FIELD_LSB+:COEF_W] = read_coef[A4_LSB+:COEF_W];
+        if (!cfg_set_read) read_value[DROP_LSB+:DROP_W] = shadow_drop_reg[cfg_channel];
       end
-      default: read_value = 32'd0;
     endcase
   end
 
   always @(posedge clk) begin
     if (!rst_n) cfg_rdata_reg <= 32'd0;
-    else if (cfg_read && cfg_hit) cfg_rdata_reg <= read_value;
+    else if (read_hit) cfg_rdata_reg <= read_value;
     else cfg_rdata_reg <= 32'd0;
   end
 
