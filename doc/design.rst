@@ -260,6 +260,12 @@ four sets, 3,060 bits each per slice with the drop counts. A commit at
 ``B`` loads the active copy of all four sets of channel ``c`` together, at the
 same cycle as before.
 
+A commit needs the shadow values, so in the commit cycle of channel ``c`` the
+preselection has already taken the shadow copy, one cycle before the load.
+The compares of the four sets for the setup report are made in that same
+cycle ahead. Both read the shadow copy a cycle early, which is safe because
+the commit hold-off keeps every shadow write away from the commit crossing.
+
 Configuration bus for the set blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -269,7 +275,9 @@ the same address, data and strobes. For them ``cfg_addr`` holds the slice in
 11:8, the channel in 7:4, the set in 3:2 and the word of the set in 1:0
 (``EB_SET_WORD_*``). ``eb_regs`` never raises ``cfg_set_*`` and ``cfg_*`` in one
 cycle, and only ``eb_fir`` decodes ``cfg_set_*``. Read data return on
-``cfg_rdata`` with the usual latency.
+``cfg_rdata`` with the usual latency. The words that the register map answers
+with SLVERR (set 0, word 3, channel slot 15) are ignored by ``eb_fir`` if they
+come over these strobes: a write changes nothing and a read returns zero.
 
 Set ring of the readout
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -766,6 +766,12 @@ drop count, the correction, the identification and the calibration are those
 of the channel. The readout event header carries the set of the central
 crossing (see Event format).
 
+The filter finds the set of ``y[n]`` two crossings (30 cycles) before
+``d[n+2]`` of the channel arrives. The first BCR after reset cuts a crossing
+short, so across it this is not always the crossing of ``d[n]``. For ``y``
+whose samples straddle that BCR, the set is that of the crossing in progress
+30 cycles before ``d[n+2]`` of the channel was due.
+
 Set coefficients commit like the coefficients of set 0: a commit at ``B``
 gives the new values of every set to ``y[B-2]`` onward. A commit that changes
 ``SET_LIMITS`` gives the new limits to the crossings from ``B`` on. So around a
