@@ -1,7 +1,9 @@
 // Five-tap filter for the 15 channels of one slice, y[n] centred on crossing
 // n. When d[n+2] of channel c arrives we read the channel's last four samples,
 // masks and taints, shift the new sample in, and run the five taps through a
-// two-stage multiply, an adder tree, the drop shift and the clip. The
+// two-stage multiply, an adder tree, the drop shift and the clip. The taps
+// take the coefficients of one of four sets, the set of crossing n, which we
+// pick a cycle ahead so that the wide set mux has a cycle of its own. The
 // bunch-position correction joins the adder tree as corr * 2^drop, so y[n] is
 // clip(s[n] - corr), and the uncorrected s[n] leaves beside it for learning.
 `include "eb_defs.vh"
