@@ -7,6 +7,11 @@ rtl/eb_fir_multiply.v
 rtl/eb_fir.v
 rtl/eb_axil_slave.v
 rtl/eb_rate_meter.v
+rtl/eb_regs_map.v
+rtl/eb_regs_shadow.v
+rtl/eb_regs_status.v
+rtl/eb_regs_table.v
+rtl/eb_regs_read.v
 rtl/eb_regs.v
 rtl/eb_tag_chain.v
 rtl/eb_pattern.v
