@@ -128,7 +128,7 @@ module eb_regs #(
 
   localparam [7:0] SLICE_COUNT = NUM_SLICES[7:0];
 
-  // release 1.0
+  // release 1.1
   localparam [3:0] VERSION_MAJOR = 4'd1;
   localparam [3:0] VERSION_MINOR = 4'd1;
 
