@@ -33,6 +33,8 @@ module eb_regs #(
 
     output wire                      cfg_write,
     output wire                      cfg_read,
+    output wire                      cfg_set_write,
+    output wire                      cfg_set_read,
     output wire [`EB_CFG_ADDR_W-1:0] cfg_addr,
     output wire [              31:0] cfg_wdata,
     output wire [               3:0] cfg_wstrb,
@@ -60,6 +62,7 @@ module eb_regs #(
     output wire [                 7:0] spy_post,
     output wire                        playback_enable,
     output wire [                 4:0] playback_length,
+    output wire [    `EB_LIMITS_W-1:0] set_limits,
 
     output wire commit_request,
     output wire tp_command,
@@ -82,6 +85,7 @@ module eb_regs #(
     output wire [NUM_SLICES*`EB_CHANNELS_PER_SLICE-1:0] learn_mask,
     input  wire                                         learn_collecting,
     input  wire                                         learn_installing,
+    input  wire                                         learn_settled,
     input  wire [                  `EB_CHANNEL_G_W-1:0] learn_status_channel,
     input  wire [                   `EB_CROSSING_W-1:0] learn_status_orbit,
     input  wire [                                 31:0] install_count,
@@ -139,6 +143,7 @@ module eb_regs #(
   localparam [2:0] REGION_CHANNEL = 3'd2;
   localparam [2:0] REGION_PATTERN = 3'd3;
   localparam [2:0] REGION_TABLE = 3'd4;
+  localparam [2:0] REGION_SET = 3'd5;
 
   // bunch-pattern port states
   localparam [1:0] PATTERN_IDLE = 2'd0;
@@ -164,6 +169,7 @@ module eb_regs #(
   wire        read_idle;
   wire        rd_pattern;
   wire        read_cfg_issue;
+  wire        read_cfg_set;
   wire        read_table_decode;
   wire        read_table_wait;
   wire        rd_table_pending;
@@ -312,6 +318,7 @@ module eb_regs #(
   wire wr_ok = wr_accept && wr_writable_reg;
   wire wr_global = wr_ok && (wr_region_reg == REGION_GLOBAL);
   wire wr_channel = wr_ok && (wr_region_reg == REGION_CHANNEL);
+  wire wr_set = wr_ok && (wr_region_reg == REGION_SET);
   wire [5:0] wr_word = wr_req_addr[7:2];
   wire wr_table = wr_decoded_reg && (wr_region_reg == REGION_TABLE);
 
@@ -350,7 +357,8 @@ module eb_regs #(
       .spy_on_test_pulse(spy_on_test_pulse),
       .spy_post         (spy_post),
       .playback_enable  (playback_enable),
-      .playback_length  (playback_length)
+      .playback_length  (playback_length),
+      .set_limits       (set_limits)
   );
 
   // commands, sticky flags, interrupt and counters
@@ -455,27 +463,35 @@ module eb_regs #(
       .rd_count  (rate_count)
   );
 
-  // configuration bus, writes first
+  // Configuration bus, writes first. A set-block address holds slice,
+  // channel, set and word in the bits that hold slice, channel and word of a
+  // channel block, so both go out on cfg_addr alike.
   reg         cfg_write_reg;
   reg         cfg_read_reg;
+  reg         cfg_set_write_reg;
+  reg         cfg_set_read_reg;
   reg  [11:0] cfg_addr_reg;
   reg  [31:0] cfg_wdata_reg;
   reg  [ 3:0] cfg_wstrb_reg;
 
-  wire        cfg_read_now = read_cfg_issue && !wr_channel;
+  wire        cfg_read_now = read_cfg_issue && !wr_channel && !wr_set;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cfg_write_reg <= 1'b0;
-      cfg_read_reg  <= 1'b0;
+      cfg_write_reg     <= 1'b0;
+      cfg_read_reg      <= 1'b0;
+      cfg_set_write_reg <= 1'b0;
+      cfg_set_read_reg  <= 1'b0;
     end else begin
-      cfg_write_reg <= wr_channel;
-      cfg_read_reg  <= cfg_read_now;
+      cfg_write_reg     <= wr_channel;
+      cfg_read_reg      <= cfg_read_now && !read_cfg_set;
+      cfg_set_write_reg <= wr_set;
+      cfg_set_read_reg  <= cfg_read_now && read_cfg_set;
     end
   end
 
   always @(posedge clk) begin
-    if (wr_channel) begin
+    if (wr_channel || wr_set) begin
       cfg_addr_reg  <= {wr_req_addr[13:10], wr_req_addr[9:6], wr_req_addr[5:2]};
       cfg_wdata_reg <= wr_req_data;
       cfg_wstrb_reg <= wr_req_strb;
@@ -484,11 +500,13 @@ module eb_regs #(
     end
   end
 
-  assign cfg_write = cfg_write_reg;
-  assign cfg_read  = cfg_read_reg;
-  assign cfg_addr  = cfg_addr_reg;
-  assign cfg_wdata = cfg_wdata_reg;
-  assign cfg_wstrb = cfg_wstrb_reg;
+  assign cfg_write     = cfg_write_reg;
+  assign cfg_read      = cfg_read_reg;
+  assign cfg_set_write = cfg_set_write_reg;
+  assign cfg_set_read  = cfg_set_read_reg;
+  assign cfg_addr      = cfg_addr_reg;
+  assign cfg_wdata     = cfg_wdata_reg;
+  assign cfg_wstrb     = cfg_wstrb_reg;
 
   // read side
   eb_regs_read #(
@@ -506,6 +524,7 @@ module eb_regs #(
       .read_idle           (read_idle),
       .read_pattern        (rd_pattern),
       .read_cfg_issue      (read_cfg_issue),
+      .read_cfg_set        (read_cfg_set),
       .read_table_decode   (read_table_decode),
       .read_table_wait     (read_table_wait),
       .rd_shadow_value     (rd_shadow_value),
@@ -530,6 +549,7 @@ module eb_regs #(
       .ecr_count           (ecr_count),
       .learn_collecting    (learn_collecting),
       .learn_installing    (learn_installing),
+      .learn_settled       (learn_settled),
       .learn_status_channel(learn_status_channel),
       .learn_status_orbit  (learn_status_orbit),
       .install_count       (install_count),

@@ -42,6 +42,7 @@ module eb_regs_map #(
   localparam [5:0] WORD_DISCARD_COUNT = 6'd31;
   localparam [5:0] WORD_TABLE_ADDR = 6'd32;
   localparam [5:0] WORD_TABLE_DATA = 6'd33;
+  localparam [5:0] WORD_SET_LIMITS = 6'd34;
 
   // LEARN_MASK words 40 to 47 share address bits 7:5
   localparam [2:0] LEARN_MASK_PAGE = 3'b101;
@@ -58,6 +59,7 @@ module eb_regs_map #(
   localparam [2:0] REGION_CHANNEL = 3'd2;
   localparam [2:0] REGION_PATTERN = 3'd3;
   localparam [2:0] REGION_TABLE = 3'd4;
+  localparam [2:0] REGION_SET = 3'd5;
 
   // Access of one address: {held, writable, readable, region}. Held writes
   // wait for the end of the commit hold-off. Address bits 1:0 are ignored.
@@ -97,7 +99,7 @@ module eb_regs_map #(
           end
           WORD_COMMIT, WORD_ORBIT_LENGTH, WORD_VETO, WORD_SAT_CODE, WORD_DECISION_TABLE,
           WORD_READOUT_CONFIG, WORD_BUSY_CONFIG, WORD_TP_CONFIG, WORD_TP_REPEAT,
-          WORD_RATE_CONFIG, WORD_SPY_CONFIG, WORD_PLAYBACK_CONFIG: begin
+          WORD_RATE_CONFIG, WORD_SPY_CONFIG, WORD_PLAYBACK_CONFIG, WORD_SET_LIMITS: begin
             readable = 1'b1;
             writable = 1'b1;
             held     = 1'b1;
@@ -145,6 +147,15 @@ module eb_regs_map #(
             default: begin
             end
           endcase
+        end
+      end else if ((addr[15:14] == 2'b10) && ({28'd0, addr[13:10]} < NUM_SLICES)) begin
+        // set 0 sits in the channel block, and word 3 of a set is not used
+        if ((addr[9:6] != `EB_CFG_LANE_SLOT) && (addr[5:4] != 2'd0) &&
+            (addr[3:2] <= `EB_SET_FIELD_COEF4)) begin
+          region   = REGION_SET;
+          readable = 1'b1;
+          writable = 1'b1;
+          held     = 1'b1;
         end
       end
       access_decode = {held, writable, readable, region};

@@ -20,6 +20,7 @@ module eb_regs_read #(
     output wire        read_idle,
     output wire        read_pattern,
     output wire        read_cfg_issue,
+    output wire        read_cfg_set,
     output wire        read_table_decode,
     output wire        read_table_wait,
 
@@ -50,6 +51,7 @@ module eb_regs_read #(
     input wire [  `EB_ECR_COUNT_W-1:0] ecr_count,
     input wire                         learn_collecting,
     input wire                         learn_installing,
+    input wire                         learn_settled,
     input wire [  `EB_CHANNEL_G_W-1:0] learn_status_channel,
     input wire [   `EB_CROSSING_W-1:0] learn_status_orbit,
     input wire [                 31:0] install_count,
@@ -73,6 +75,7 @@ module eb_regs_read #(
   localparam [2:0] REGION_RATE = 3'd1;
   localparam [2:0] REGION_CHANNEL = 3'd2;
   localparam [2:0] REGION_TABLE = 3'd4;
+  localparam [2:0] REGION_SET = 3'd5;
 
   // read back-end states
   localparam [2:0] READ_IDLE = 3'd0;
@@ -114,7 +117,13 @@ module eb_regs_read #(
       WORD_EVENT_NUMBER:  rd_global_value = {ecr_count, event_number};
       WORD_LEARN_STATUS: begin
         rd_global_value = {
-          4'd0, learn_status_orbit, learn_status_channel, 6'd0, learn_installing, learn_collecting
+          4'd0,
+          learn_status_orbit,
+          learn_status_channel,
+          5'd0,
+          learn_settled,
+          learn_installing,
+          learn_collecting
         };
       end
       WORD_INSTALL_COUNT: rd_global_value = install_count;
@@ -136,6 +145,7 @@ module eb_regs_read #(
   assign read_idle         = (read_state_reg == READ_IDLE);
   assign read_pattern      = (read_state_reg == READ_PATTERN);
   assign read_cfg_issue    = (read_state_reg == READ_CFG_ISSUE);
+  assign read_cfg_set      = (rd_region_reg == REGION_SET);
   assign read_table_decode = (read_state_reg == READ_DECODE) && (rd_region_reg == REGION_TABLE);
   assign read_table_wait   = (read_state_reg == READ_TABLE);
 
@@ -168,7 +178,7 @@ module eb_regs_read #(
             REGION_RATE: begin
               read_state_next = READ_RATE;
             end
-            REGION_CHANNEL: begin
+            REGION_CHANNEL, REGION_SET: begin
               read_state_next = READ_CFG_ISSUE;
             end
             REGION_TABLE: begin

@@ -36,7 +36,8 @@ module eb_regs_shadow #(
     output wire                        spy_on_test_pulse,
     output wire [                 7:0] spy_post,
     output wire                        playback_enable,
-    output wire [                 4:0] playback_length
+    output wire [                 4:0] playback_length,
+    output wire [    `EB_LIMITS_W-1:0] set_limits
 );
 
   localparam integer BUSY_LEVEL_BEATS = 384 * NUM_SLICES;
@@ -59,6 +60,7 @@ module eb_regs_shadow #(
   localparam [5:0] WORD_RATE_CONFIG = 6'd24;
   localparam [5:0] WORD_SPY_CONFIG = 6'd25;
   localparam [5:0] WORD_PLAYBACK_CONFIG = 6'd26;
+  localparam [5:0] WORD_SET_LIMITS = 6'd34;
 
   function [31:0] merge_bytes;
     input [31:0] old_value;
@@ -96,6 +98,7 @@ module eb_regs_shadow #(
   reg [7:0] spy_post_reg;
   reg playback_enable_reg;
   reg [4:0] playback_length_reg;
+  reg [`EB_LIMITS_W-1:0] set_limits_reg;
 
   // register images as read
   wire [31:0] orbit_length_word = {20'd0, orbit_length_reg};
@@ -112,6 +115,7 @@ module eb_regs_shadow #(
     16'd0, spy_post_reg, 5'd0, spy_on_test_pulse_reg, spy_on_accept_reg, spy_source_reg
   };
   wire [31:0] playback_config_word = {19'd0, playback_length_reg, 7'd0, playback_enable_reg};
+  wire [31:0] set_limits_word = {8'd0, set_limits_reg};
 
   // Bits that are not fields are never stored, so each merge is cut back to
   // the fields of its register.
@@ -125,6 +129,7 @@ module eb_regs_shadow #(
   wire [31:0] rate_config_merged = merge_bytes(rate_config_word, wr_req_data, wr_req_strb);
   wire [31:0] spy_config_merged = merge_bytes(spy_config_word, wr_req_data, wr_req_strb);
   wire [31:0] playback_config_merged = merge_bytes(playback_config_word, wr_req_data, wr_req_strb);
+  wire [31:0] set_limits_merged = merge_bytes(set_limits_word, wr_req_data, wr_req_strb);
   /* verilator lint_on UNUSEDSIGNAL */
   wire [31:0] decision_table_merged = merge_bytes(decision_table_reg, wr_req_data, wr_req_strb);
   wire [31:0] tp_repeat_merged = merge_bytes(tp_repeat_word, wr_req_data, wr_req_strb);
@@ -153,6 +158,7 @@ module eb_regs_shadow #(
       spy_post_reg          <= SPY_POST_DEFAULT;
       playback_enable_reg   <= 1'b0;
       playback_length_reg   <= 5'd0;
+      set_limits_reg        <= {`EB_LIMITS_W{1'b0}};
     end else if (wr_global) begin
       case (wr_word)
         WORD_ORBIT_LENGTH: begin
@@ -199,6 +205,9 @@ module eb_regs_shadow #(
           playback_enable_reg <= playback_config_merged[0];
           playback_length_reg <= playback_config_merged[12:8];
         end
+        WORD_SET_LIMITS: begin
+          set_limits_reg <= set_limits_merged[`EB_LIMITS_W-1:0];
+        end
         default: begin
         end
       endcase
@@ -227,6 +236,7 @@ module eb_regs_shadow #(
   assign spy_post          = spy_post_reg;
   assign playback_enable   = playback_enable_reg;
   assign playback_length   = playback_length_reg;
+  assign set_limits        = set_limits_reg;
 
 
   // read select, zero for words kept elsewhere
@@ -245,6 +255,7 @@ module eb_regs_shadow #(
       WORD_RATE_CONFIG:     read_value = rate_config_word;
       WORD_SPY_CONFIG:      read_value = spy_config_word;
       WORD_PLAYBACK_CONFIG: read_value = playback_config_word;
+      WORD_SET_LIMITS:      read_value = set_limits_word;
       default:              read_value = 32'd0;
     endcase
   end

@@ -38,6 +38,7 @@
 #define EB_DISCARD_COUNT                    0x007Cu
 #define EB_TABLE_ADDR                       0x0080u
 #define EB_TABLE_DATA                       0x0084u
+#define EB_SET_LIMITS                       0x0088u
 #define EB_LEARN_MASK_BASE                  0x00A0u
 #define EB_LEARN_MASK_WORDS                 8u
 #define EB_LEARN_MASK(word)                 (EB_LEARN_MASK_BASE + 4u * (unsigned)(word))
@@ -218,6 +219,8 @@
 #define EB_LEARN_STATUS_COLLECTING_MASK     0x00000001u
 #define EB_LEARN_STATUS_INSTALLING_SHIFT    1
 #define EB_LEARN_STATUS_INSTALLING_MASK     0x00000002u
+#define EB_LEARN_STATUS_SETTLED_SHIFT       2
+#define EB_LEARN_STATUS_SETTLED_MASK        0x00000004u
 #define EB_LEARN_STATUS_CHANNEL_SHIFT       8
 #define EB_LEARN_STATUS_CHANNEL_MASK        0x0000FF00u
 #define EB_LEARN_STATUS_ORBIT_SHIFT         16
@@ -249,6 +252,18 @@
 #define EB_TABLE_DATA_VALUE_MASK            0x00001FFFu
 #define EB_TABLE_DATA_VALUE_MIN             (-4096)
 #define EB_TABLE_DATA_VALUE_MAX             4095
+
+/* SET_LIMITS (RW shadow): train positions 1 to L1 use set 1, then up to L2
+ * set 2, then up to L3 set 3, all others set 0 */
+#define EB_SET_LIMITS_L1_SHIFT              0
+#define EB_SET_LIMITS_L1_MASK               0x000000FFu
+#define EB_SET_LIMITS_L1_DEFAULT            0u
+#define EB_SET_LIMITS_L2_SHIFT              8
+#define EB_SET_LIMITS_L2_MASK               0x0000FF00u
+#define EB_SET_LIMITS_L2_DEFAULT            0u
+#define EB_SET_LIMITS_L3_SHIFT              16
+#define EB_SET_LIMITS_L3_MASK               0x00FF0000u
+#define EB_SET_LIMITS_L3_DEFAULT            0u
 
 /* LEARN_MASK (RW live): bit b of word w selects channel 32w + b for learning.
  * Bits of channels the build does not have read 0. */
@@ -433,5 +448,20 @@
 #define EB_LANE_PLAYBACK_DATA_VALUE_SHIFT   0
 #define EB_LANE_PLAYBACK_DATA_VALUE_MASK    0x0000FFFFu
 #define EB_SPY_WORD(crossing, slot)         ((unsigned)(crossing) * 16u + (unsigned)(slot))
+
+/* Coefficient-set blocks (RW shadow): set k (1 to 3) of channel c (0 to 14)
+ * of slice s. Set 0 is COEF01, COEF23 and COEF4 of the channel block. Set 0,
+ * word 3 of a set, slot 15 and slices the build does not have answer SLVERR.
+ * The fields are those of EB_CH_COEF01, EB_CH_COEF23 and EB_CH_COEF4, without
+ * the drop count, which only the channel block holds. */
+#define EB_SET_BLOCK_BASE                   0x8000u
+#define EB_SET_STRIDE                       0x0010u
+#define EB_SET_BLOCK(slice, slot) \
+  (EB_SET_BLOCK_BASE + EB_SLICE_STRIDE * (unsigned)(slice) + EB_SLOT_STRIDE * (unsigned)(slot))
+#define EB_SET_COEF(slice, slot, set) \
+  (EB_SET_BLOCK((slice), (slot)) + EB_SET_STRIDE * (unsigned)(set))
+#define EB_SET_COEF01                       0x0u
+#define EB_SET_COEF23                       0x4u
+#define EB_SET_COEF4                        0x8u
 
 #endif /* EB_REGS_H */

@@ -30,6 +30,8 @@ module eb_regs_checker #(
     input logic        s_axil_rready,
     input logic        cfg_write,
     input logic        cfg_read,
+    input logic        cfg_set_write,
+    input logic        cfg_set_read,
     input logic [ 3:0] cfg_slice,
     input logic        bp_req_valid,
     input logic        bp_req_ready,
@@ -75,9 +77,12 @@ module eb_regs_checker #(
     word = addr[7:2];
     slot = addr[9:6];
     channel_word = addr[5:2];
-    if (addr[15:8] == 0) return (word == 6'd1) || (word >= 6'd16 && word <= 6'd26);
+    if (addr[15:8] == 0)
+      return (word == 6'd1) || (word >= 6'd16 && word <= 6'd26) || (word == 6'd34);
     if (addr[15:14] == 2'b01 && int'(addr[13:10]) < NUM_SLICES && slot != 4'd15)
       return channel_word <= 4'd2 || (channel_word >= 4'd5 && channel_word <= 4'd14);
+    if (addr[15:14] == 2'b10 && int'(addr[13:10]) < NUM_SLICES && slot != 4'd15)
+      return addr[5:4] != 2'd0 && addr[3:2] != 2'd3;
     return 1'b0;
   endfunction
 
@@ -188,11 +193,12 @@ module eb_regs_checker #(
 
   // configuration bus
   a_cfg_one_strobe :
-  assert property (@(posedge clk) !(cfg_write && cfg_read))
-  else $error("eb_regs: cfg_write and cfg_read together");
+  assert property (@(posedge clk) $onehot0({cfg_write, cfg_read, cfg_set_write, cfg_set_read}))
+  else $error("eb_regs: more than one of cfg_write, cfg_read, cfg_set_write, cfg_set_read");
 
   a_cfg_slice :
-  assert property (@(posedge clk) cfg_write || cfg_read |-> int'(cfg_slice) < NUM_SLICES)
+  assert property (@(posedge clk)
+      cfg_write || cfg_read || cfg_set_write || cfg_set_read |-> int'(cfg_slice) < NUM_SLICES)
   else $error("eb_regs: configuration access to missing slice %0d", cfg_slice);
 
   // bunch-pattern port
@@ -269,6 +275,8 @@ bind eb_regs eb_regs_checker #(
     .s_axil_rready (s_axil_rready),
     .cfg_write     (cfg_write),
     .cfg_read      (cfg_read),
+    .cfg_set_write (cfg_set_write),
+    .cfg_set_read  (cfg_set_read),
     .cfg_slice     (cfg_addr[11:8]),
     .bp_req_valid  (bp_req_valid),
     .bp_req_ready  (bp_req_ready),

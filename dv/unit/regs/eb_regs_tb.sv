@@ -17,6 +17,7 @@ module eb_regs_tb;
   localparam int KIND_CHANNEL = 3;
   localparam int KIND_NONE = 4;
   localparam int KIND_TABLE = 5;
+  localparam int KIND_SET = 6;
 
   // words of the bunch-position correction
   localparam int WORD_LEARN_CONFIG = 28;
@@ -25,11 +26,13 @@ module eb_regs_tb;
   localparam int WORD_DISCARD_COUNT = 31;
   localparam int WORD_TABLE_ADDR = 32;
   localparam int WORD_TABLE_DATA = 33;
+  localparam int WORD_SET_LIMITS = 34;
   localparam int WORD_LEARN_MASK = 40;
   localparam logic [15:0] TABLE_ADDR = 16'h0080;
   localparam logic [15:0] TABLE_DATA = 16'h0084;
   localparam int GLOBAL_WORDS = 64;
   localparam int TABLE_RESPONSE_LIMIT = 32;
+  localparam int SET_BASE = 'h8000;
 
   typedef struct {
     bit readable;
@@ -74,6 +77,8 @@ module eb_regs_tb;
   // configuration bus and pattern port
   wire                      cfg_write;
   wire                      cfg_read;
+  wire                      cfg_set_write;
+  wire                      cfg_set_read;
   wire  [             11:0] cfg_addr;
   wire  [             31:0] cfg_wdata;
   wire  [              3:0] cfg_wstrb;
@@ -93,6 +98,7 @@ module eb_regs_tb;
   wire  [     CHANNELS-1:0] learn_mask;
   logic                     learn_collecting = 1'b0;
   logic                     learn_installing = 1'b0;
+  logic                     learn_settled = 1'b0;
   logic [              7:0] learn_status_channel = '0;
   logic [             11:0] learn_status_orbit = '0;
   logic [             31:0] install_count = '0;
@@ -131,6 +137,7 @@ module eb_regs_tb;
   wire  [              7:0] spy_post;
   wire                      playback_enable;
   wire  [              4:0] playback_length;
+  wire  [             23:0] set_limits;
 
   // pulses out
   wire                      commit_request;
@@ -188,6 +195,8 @@ module eb_regs_tb;
       .s_axil_rready       (rready),
       .cfg_write           (cfg_write),
       .cfg_read            (cfg_read),
+      .cfg_set_write       (cfg_set_write),
+      .cfg_set_read        (cfg_set_read),
       .cfg_addr            (cfg_addr),
       .cfg_wdata           (cfg_wdata),
       .cfg_wstrb           (cfg_wstrb),
@@ -214,6 +223,7 @@ module eb_regs_tb;
       .spy_post            (spy_post),
       .playback_enable     (playback_enable),
       .playback_length     (playback_length),
+      .set_limits          (set_limits),
       .commit_request      (commit_request),
       .tp_command          (tp_command),
       .spy_trigger         (spy_trigger),
@@ -233,6 +243,7 @@ module eb_regs_tb;
       .learn_mask          (learn_mask),
       .learn_collecting    (learn_collecting),
       .learn_installing    (learn_installing),
+      .learn_settled       (learn_settled),
       .learn_status_channel(learn_status_channel),
       .learn_status_orbit  (learn_status_orbit),
       .install_count       (install_count),
@@ -283,13 +294,15 @@ module eb_regs_tb;
     int slice;
     int slot;
     int channel_word;
+    int set;
+    int set_word;
     a = '{readable: 0, writable: 0, held: 0, kind: KIND_NONE};
     word = int'(addr[15:2]);
     if (addr < 16'h0100) begin
       a.kind = KIND_GLOBAL;
       case (word)
         0, 2, 6, 7, 8, 9, 10, 11, 29, 30, 31: a.readable = 1;
-        1: begin
+        1, 34: begin
           a.readable = 1;
           a.writable = 1;
           a.held = 1;
@@ -349,6 +362,13 @@ module eb_regs_tb;
       end
       if (!a.readable && !a.writable) a.kind = KIND_NONE;
       if (slice >= NUM_SLICES) a.kind = KIND_NONE;
+    end else if (int'(addr) >= SET_BASE && int'(addr) < SET_BASE + 'h400 * NUM_SLICES) begin
+      // set k of channel c at 0x8000 + 0x400*s + 0x40*c + 0x10*k + 4*w
+      slot = ((int'(addr) - SET_BASE) % 'h400) / 'h40;
+      set = ((int'(addr) - SET_BASE) % 'h40) / 'h10;
+      set_word = ((int'(addr) - SET_BASE) % 'h10) / 4;
+      if (slot < 15 && set >= 1 && set_word <= 2)
+        a = '{readable: 1, writable: 1, held: 1, kind: KIND_SET};
     end
     return a;
   endfunction
@@ -367,6 +387,7 @@ module eb_regs_tb;
       4: return 32'h0000_00FF;
       28: return 32'h0000_0F01;
       32: return 32'h80FF_0FFF;
+      34: return 32'h00FF_FFFF;
       16: return 32'h0000_0FFF;
       17: return 32'h0000_000F;
       18: return 32'h0000_3FFF;
@@ -547,7 +568,13 @@ module eb_regs_tb;
       11: return model_lost_count;
       29:
       return {
-        4'd0, learn_status_orbit, learn_status_channel, 6'd0, learn_installing, learn_collecting
+        4'd0,
+        learn_status_orbit,
+        learn_status_channel,
+        5'd0,
+        learn_settled,
+        learn_installing,
+        learn_collecting
       };
       30: return install_count;
       31: return discard_count;
@@ -584,6 +611,9 @@ module eb_regs_tb;
            learn_enable,
            model_reg[WORD_LEARN_CONFIG]
            ));
+    if ({8'd0, set_limits} !== model_reg[WORD_SET_LIMITS])
+      fail($sformatf(
+           "set_limits 0x%06x against SET_LIMITS 0x%08x", set_limits, model_reg[WORD_SET_LIMITS]));
     for (int g = 0; g < CHANNELS; g++)
       if (learn_mask[g] !== model_reg[WORD_LEARN_MASK+g/32][g%32]) begin
         fail($sformatf("learn_mask bit %0d is %b", g, learn_mask[g]));
@@ -594,17 +624,26 @@ module eb_regs_tb;
   // ---------------------------------------------------------------------
   // Configuration bus responder: units register their read data, the slice
   // registers again and the top once more, so data returns 3 cycles later.
+  // The set blocks answer the set strobes from a store of their own, with the
+  // same latency.
 
   logic [31:0] cfg_store[4096];
+  logic [31:0] cfg_set_store[4096];
   logic [31:0] cfg_pipe[2];
   int cfg_writes = 0;
   int cfg_reads = 0;
+  int cfg_set_writes = 0;
+  int cfg_set_reads = 0;
   logic [11:0] cfg_last_addr;
   logic [31:0] cfg_last_wdata;
   logic [3:0] cfg_last_wstrb;
+  logic cfg_last_set;
 
   initial begin
-    for (int a = 0; a < 4096; a++) cfg_store[a] = 32'h5A5A_0000 ^ (a * 32'h9E37_79B1);
+    for (int a = 0; a < 4096; a++) begin
+      cfg_store[a] = 32'h5A5A_0000 ^ (a * 32'h9E37_79B1);
+      cfg_set_store[a] = 32'hC3C3_0000 ^ (a * 32'h85EB_CA6B);
+    end
     cfg_rdata   = '0;
     cfg_pipe[0] = '0;
     cfg_pipe[1] = '0;
@@ -616,16 +655,33 @@ module eb_regs_tb;
       cfg_pipe[1] <= '0;
       cfg_rdata   <= '0;
     end else begin
-      cfg_pipe[0] <= cfg_read ? cfg_store[cfg_addr] : 32'd0;
+      if (int'(cfg_write) + int'(cfg_read) + int'(cfg_set_write) + int'(cfg_set_read) > 1)
+        fail($sformatf(
+             "configuration strobes together: write %b read %b set_write %b set_read %b",
+             cfg_write,
+             cfg_read,
+             cfg_set_write,
+             cfg_set_read
+             ));
+      cfg_pipe[0] <= cfg_read ? cfg_store[cfg_addr] :
+          cfg_set_read ? cfg_set_store[cfg_addr] : 32'd0;
       cfg_pipe[1] <= cfg_pipe[0];
-      cfg_rdata   <= cfg_pipe[1];
+      cfg_rdata <= cfg_pipe[1];
       if (cfg_read) cfg_reads++;
-      if (cfg_write) begin
-        cfg_writes++;
-        cfg_last_addr <= cfg_addr;
+      if (cfg_set_read) cfg_set_reads++;
+      if (cfg_write || cfg_set_write) begin
+        cfg_last_addr  <= cfg_addr;
         cfg_last_wdata <= cfg_wdata;
         cfg_last_wstrb <= cfg_wstrb;
+        cfg_last_set   <= cfg_set_write;
+      end
+      if (cfg_write) begin
+        cfg_writes++;
         cfg_store[cfg_addr] <= merge(cfg_store[cfg_addr], cfg_wdata, cfg_wstrb);
+      end
+      if (cfg_set_write) begin
+        cfg_set_writes++;
+        cfg_set_store[cfg_addr] <= merge(cfg_set_store[cfg_addr], cfg_wdata, cfg_wstrb);
       end
     end
   end
@@ -1085,7 +1141,7 @@ module eb_regs_tb;
     int table_before;
     logic [15:0] addr;
     logic [31:0] data;
-    writes_before        = cfg_writes + cfg_reads;
+    writes_before        = cfg_writes + cfg_reads + cfg_set_writes + cfg_set_reads;
     pattern_before       = pattern_requests;
     table_before         = table_requests;
     // status values seen live
@@ -1097,6 +1153,7 @@ module eb_regs_tb;
     commit_pending       = 1'b1;
     pattern_busy         = 1'b1;
     learn_collecting     = 1'b1;
+    learn_settled        = 1'b1;
     learn_status_channel = 8'hC5;
     learn_status_orbit   = 12'hA5B;
     install_count        = 32'h8000_0001;
@@ -1129,14 +1186,16 @@ module eb_regs_tb;
     read_expect(16'(16'h3000 + 4 * (CHANNELS - 1)), rate_bank[CHANNELS-1], OKAY);
     read_expect(16'(16'h3000 + 4 * CHANNELS), 32'd0, SLVERR);
     read_expect(16'h3FFC, 32'd0, SLVERR);
+    // set blocks are checked on their own, their unused words here
     for (int word = 'h2000; word < 'h4000; word += 1 + $urandom_range(0, 40)) begin
       addr = 16'(word * 4);
+      if (classify(addr).kind == KIND_SET) continue;
       read_expect(addr, 32'd0, SLVERR);
       write_expect(addr, $urandom, 4'hF, SLVERR);
     end
     read_expect(16'hFFFC, 32'd0, SLVERR);
     write_expect(16'hFFFC, 32'd0, 4'hF, SLVERR);
-    if (cfg_writes + cfg_reads != writes_before)
+    if (cfg_writes + cfg_reads + cfg_set_writes + cfg_set_reads != writes_before)
       fail("refused access reached the configuration bus");
     if (pattern_requests != pattern_before) fail("refused access reached the pattern port");
     if (table_requests != table_before) fail("refused access reached the table port");
@@ -1147,6 +1206,7 @@ module eb_regs_tb;
     end
     check_wires();
     learn_collecting     = 1'b0;
+    learn_settled        = 1'b0;
     learn_status_channel = '0;
     learn_status_orbit   = '0;
     install_count        = '0;
@@ -1159,7 +1219,7 @@ module eb_regs_tb;
 
   // read-write registers with random data, strobes and channel order
   task automatic test_read_write();
-    int words[$] = '{4, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 28, 32};
+    int words[$] = '{4, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 28, 32, 34};
     for (int w = WORD_LEARN_MASK; w < WORD_LEARN_MASK + 8; w++) words.push_back(w);
     for (int round = 0; round < 12; round++) begin
       foreach (words[i]) begin
@@ -1355,12 +1415,12 @@ module eb_regs_tb;
     end
 
     // status and counters follow the engine and refuse writes
-    for (int i = 0; i < 8; i++) begin
-      {learn_collecting, learn_installing} = 2'(i);
-      learn_status_channel                 = 8'($urandom);
-      learn_status_orbit                   = 12'($urandom);
-      install_count                        = $urandom;
-      discard_count                        = $urandom;
+    for (int i = 0; i < 16; i++) begin
+      {learn_settled, learn_collecting, learn_installing} = 3'(i);
+      learn_status_channel                                = 8'($urandom);
+      learn_status_orbit                                  = 12'($urandom);
+      install_count                                       = $urandom;
+      discard_count                                       = $urandom;
       for (int w = WORD_LEARN_STATUS; w <= WORD_DISCARD_COUNT; w++) begin
         write_expect(16'(4 * w), $urandom, 4'hF, SLVERR);
         read_expect(16'(4 * w), expected_global(w), OKAY);
@@ -1368,10 +1428,16 @@ module eb_regs_tb;
     end
     learn_collecting = 1'b1;
     learn_installing = 1'b0;
+    learn_settled = 1'b0;
     learn_status_channel = 8'd239;
     learn_status_orbit = 12'd4095;
     read_expect(16'h0074, 32'h0FFF_EF01, OKAY);
-    {learn_collecting, learn_installing, learn_status_channel, learn_status_orbit} = '0;
+    learn_settled = 1'b1;
+    read_expect(16'h0074, 32'h0FFF_EF05, OKAY);
+    learn_collecting = 1'b0;
+    {learn_status_channel, learn_status_orbit} = '0;
+    read_expect(16'h0074, 32'h0000_0004, OKAY);
+    {learn_settled, learn_collecting, learn_installing, learn_status_channel, learn_status_orbit} = '0;
     install_count = '0;
     discard_count = '0;
     write_expect(16'h0070, 32'd0, 4'hF, OKAY);
@@ -1684,11 +1750,15 @@ module eb_regs_tb;
         16'h0060,
         16'h0064,
         16'h0068,
+        16'h0088,
         16'h1000,
         16'h11FC
     };
     for (int w = 0; w <= 14; w++)
       if (w != 3 && w != 4) held_addresses.push_back(16'(channel_base + 4 * w));
+    for (int k = 1; k <= 3; k++)
+      for (int w = 0; w <= 2; w++)
+        held_addresses.push_back(16'(channel_base + SET_BASE - 'h4000 + 'h10 * k + 4 * w));
     live_addresses = '{16'h000C, 16'h0010, 16'h0014, 16'h0070, TABLE_ADDR, 16'h00A0, 16'h00BC};
     live_addresses.push_back(16'(channel_base + 4 * 15));
     live_addresses.push_back(16'('h4000 + 'h3C0 + 4 * 2));
@@ -1699,7 +1769,7 @@ module eb_regs_tb;
     foreach (held_addresses[i]) begin
       logic [15:0] addr = held_addresses[i];
       logic [31:0] data = (addr == 16'h0004) ? 32'h0 : $urandom;
-      int cfg_before = cfg_writes;
+      int cfg_before = cfg_writes + cfg_set_writes;
       int pattern_before = pattern_requests;
       int hold = 20 + $urandom_range(0, 30);
       int held_seen = held_writes_in_holdoff;
@@ -1712,7 +1782,7 @@ module eb_regs_tb;
           wait_cycles(hold);
           if (held_writes_in_holdoff != held_seen)
             fail($sformatf("held write 0x%04x taken during the hold-off", addr));
-          if (cfg_writes != cfg_before || pattern_requests != pattern_before)
+          if (cfg_writes + cfg_set_writes != cfg_before || pattern_requests != pattern_before)
             fail($sformatf("held write 0x%04x left the block during the hold-off", addr));
           // reads go on during the hold-off
           if (addr < 16'h0100) read_expect(addr, expected_global(int'(addr[15:2])), OKAY);
@@ -1833,6 +1903,146 @@ module eb_regs_tb;
              data,
              expected
              ));
+    end
+  endtask
+
+  // Every word of the coefficient-set blocks. A valid word goes out with
+  // the set strobes and cfg_addr = {slice, channel, set, word}; set 0, word 3,
+  // slot 15 and slices beyond the build answer SLVERR and reach no bus.
+  task automatic test_set_blocks();
+    int refused_set_zero = 0;
+    int refused_word_three = 0;
+    int refused_slot = 0;
+    int refused_slice = 0;
+    int accepted = 0;
+    for (int s = 0; s < 16; s++) begin
+      for (int c = 0; c < 16; c++) begin
+        for (int k = 0; k < 4; k++) begin
+          for (int w = 0; w < 4; w++) begin
+            logic [15:0] addr = 16'(SET_BASE + 'h400 * s + 'h40 * c + 'h10 * k + 4 * w);
+            logic [11:0] bus = {4'(s), 4'(c), 2'(k), 2'(w)};
+            bit valid = (s < NUM_SLICES) && (c != 15) && (k != 0) && (w != 3);
+            int writes_before = cfg_writes;
+            int reads_before = cfg_reads;
+            int set_writes_before = cfg_set_writes;
+            int set_reads_before = cfg_set_reads;
+            logic [31:0] data = $urandom;
+            logic [3:0] strb = 4'($urandom_range(0, 15));
+            if (valid) begin
+              logic [31:0] merged = merge(cfg_set_store[bus], data, strb);
+              accepted++;
+              read_expect(addr, cfg_set_store[bus], OKAY);
+              if (cfg_set_reads != set_reads_before + 1 || cfg_reads != reads_before)
+                fail($sformatf(
+                     "read 0x%04x made %0d set reads and %0d channel reads",
+                     addr,
+                     cfg_set_reads - set_reads_before,
+                     cfg_reads - reads_before
+                     ));
+              write_expect(addr, data, strb, OKAY, $urandom_range(0, 2), $urandom_range(0, 2));
+              if (cfg_set_writes != set_writes_before + 1 || cfg_writes != writes_before)
+                fail($sformatf(
+                     "write 0x%04x made %0d set writes and %0d channel writes",
+                     addr,
+                     cfg_set_writes - set_writes_before,
+                     cfg_writes - writes_before
+                     ));
+              else if (!cfg_last_set || cfg_last_addr !== bus || cfg_last_wdata !== data ||
+                       cfg_last_wstrb !== strb)
+                fail($sformatf(
+                     "write 0x%04x went out as %03x %08x %x, expected %03x %08x %x",
+                     addr,
+                     cfg_last_addr,
+                     cfg_last_wdata,
+                     cfg_last_wstrb,
+                     bus,
+                     data,
+                     strb
+                     ));
+              read_expect(addr, merged, OKAY);
+            end else begin
+              if (s >= NUM_SLICES) refused_slice++;
+              else if (c == 15) refused_slot++;
+              else if (k == 0) refused_set_zero++;
+              else refused_word_three++;
+              read_expect(addr, 32'd0, SLVERR);
+              write_expect(addr, data, strb, SLVERR);
+              if (cfg_writes + cfg_reads + cfg_set_writes + cfg_set_reads !=
+                  writes_before + reads_before + set_writes_before + set_reads_before)
+                fail($sformatf("refused access 0x%04x reached the bus", addr));
+            end
+          end
+        end
+      end
+    end
+    if (accepted != 9 * 15 * NUM_SLICES || refused_set_zero == 0 || refused_word_three == 0 ||
+        refused_slot == 0 || (NUM_SLICES < 16 && refused_slice == 0))
+      fail($sformatf(
+           "set blocks: %0d accepted, refused %0d set 0, %0d word 3, %0d slot 15, %0d slices",
+           accepted,
+           refused_set_zero,
+           refused_word_three,
+           refused_slot,
+           refused_slice
+           ));
+    // just past the last slice of the full map
+    read_expect(16'hC000, 32'd0, SLVERR);
+    write_expect(16'hC010, 32'd1, 4'hF, SLVERR);
+
+    // set and channel accesses racing for the bus, every pairing
+    for (int i = 0; i < 60; i++) begin
+      int s = $urandom_range(0, NUM_SLICES - 1);
+      int c = $urandom_range(0, 14);
+      int k = $urandom_range(1, 3);
+      int w = $urandom_range(0, 2);
+      logic [15:0] set_addr = 16'(SET_BASE + 'h400 * s + 'h40 * c + 'h10 * k + 4 * w);
+      logic [11:0] set_bus = {4'(s), 4'(c), 2'(k), 2'(w)};
+      logic [15:0] channel_addr = 16'('h4000 + 'h400 * $urandom_range(
+          0, NUM_SLICES - 1
+      ) + 'h40 * $urandom_range(
+          0, 14
+      ) + 4 * $urandom_range(
+          5, 7
+      ));
+      logic [11:0] channel_bus = {channel_addr[13:10], channel_addr[9:6], channel_addr[5:2]};
+      logic [15:0] other_set_addr = 16'(set_addr ^ 16'h0040);
+      logic [11:0] other_set_bus = {other_set_addr[13:10], other_set_addr[9:6], 2'(k), 2'(w)};
+      logic [31:0] value = $urandom;
+      logic [31:0] data;
+      logic [1:0] resp;
+      logic [31:0] expected;
+      case (i % 3)
+        0: begin
+          // set write beside a channel read
+          expected = cfg_store[channel_bus];
+          fork
+            write_expect(set_addr, value, 4'hF, OKAY);
+            axi_read(channel_addr, data, resp);
+          join
+        end
+        1: begin
+          // set read beside a channel write
+          expected = cfg_set_store[set_bus];
+          fork
+            write_expect(channel_addr, value, 4'hF, OKAY);
+            axi_read(set_addr, data, resp);
+          join
+        end
+        default: begin
+          // set read beside a write to another set word
+          if ((c ^ 1) == 15) continue;
+          expected = cfg_set_store[set_bus];
+          fork
+            write_expect(other_set_addr, value, 4'hF, OKAY);
+            axi_read(set_addr, data, resp);
+          join
+          if (cfg_set_store[other_set_bus] !== value)
+            fail($sformatf("set write 0x%04x beside a set read was lost", other_set_addr));
+        end
+      endcase
+      if (resp !== OKAY || data !== expected)
+        fail($sformatf(
+             "racing access %0d gave %b 0x%08x, expected 0x%08x", i % 3, resp, data, expected));
     end
   endtask
 
@@ -2096,6 +2306,8 @@ module eb_regs_tb;
     $display("hold-off done at cycle %0d", cycle);
     test_channel_blocks();
     $display("channel blocks done at cycle %0d", cycle);
+    test_set_blocks();
+    $display("coefficient-set blocks done at cycle %0d", cycle);
     test_pattern();
     $display("bunch pattern done at cycle %0d", cycle);
     test_table();
