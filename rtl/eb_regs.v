@@ -111,6 +111,7 @@ module eb_regs #(
     input wire                         all_lanes_locked,
     input wire                         commit_pending,
     input wire                         commit_holdoff,
+    input wire                         write_hold,
     input wire                         pattern_busy,
     input wire                         phase_error,
     input wire                         crossing_error,
@@ -304,7 +305,7 @@ module eb_regs #(
 
   // A pattern write completes its AXI handshake in the cycle eb_timing takes
   // the request, so the hold-off and the copy-back both hold it through
-  // bp_req_ready. Other held writes wait on commit_holdoff directly.
+  // bp_req_ready. Other held writes wait on write_hold directly.
   wire pattern_write_go = (pattern_state_reg == PATTERN_REQUEST) && !pattern_owner_read_reg &&
       bp_req_ready;
 
@@ -312,7 +313,7 @@ module eb_regs #(
   // AR handshake and its answer, so the slices see one access at a time.
   assign wr_req_ready = wr_decoded_reg &&
       ((wr_region_reg == REGION_PATTERN) ? pattern_write_go :
-       (wr_region_reg == REGION_TABLE) ? !rd_table_pending : !(wr_held_reg && commit_holdoff));
+       (wr_region_reg == REGION_TABLE) ? !rd_table_pending : !(wr_held_reg && write_hold));
 
   // write actions
   wire wr_ok = wr_accept && wr_writable_reg;

@@ -60,6 +60,7 @@ module eb_timing (
     /* verilator lint_on SYMRSVDWORD */
     output wire                         commit_pending,
     output wire                         commit_holdoff,
+    output wire                         write_hold,
     output wire                         pattern_busy,
     output wire                         phase_error,
     output wire                         crossing_error,
@@ -391,6 +392,12 @@ module eb_timing (
   assign synchronized = sync_reg;
   assign commit_pending = pending_reg;
   assign commit_holdoff = holdoff_reg;
+
+  // A shadow write taken in the cycle of the commit would reach the shadow one
+  // edge after the commit has chosen the set of crossing B and the restart
+  // bit, so with a commit pending writes also wait in phase 14, and before the
+  // first BCR, which may come in any phase, in every cycle.
+  assign write_hold = holdoff_reg || (commit_wanted && (phase_last || !sync_reg));
   assign pattern_busy = pattern_busy_int;
   assign phase_error = phase_error_reg;
   assign crossing_error = crossing_error_reg;

@@ -49,6 +49,7 @@ module eb_regs_checker #(
     input logic [12:0] table_wmask,
     input logic        table_ack,
     input logic        commit_holdoff,
+    input logic        write_hold,
     input logic        irq
 );
 
@@ -186,6 +187,11 @@ module eb_regs_checker #(
   assert property (@(posedge clk) aw_handshake && commit_holdoff |-> !held_write)
   else $error("eb_regs: shadow write 0x%04x taken during the hold-off", s_axil_awaddr);
 
+  a_write_hold :
+  assert property (@(posedge clk) aw_handshake && write_hold |-> !held_write)
+  else $error("eb_regs: shadow write 0x%04x taken while a pending commit holds writes",
+              s_axil_awaddr);
+
   a_pattern_write_with_request :
   assert property (@(posedge clk)
       aw_handshake && s_axil_awaddr[15:9] == 7'h08 |-> bp_handshake && bp_req_write)
@@ -294,5 +300,6 @@ bind eb_regs eb_regs_checker #(
     .table_wmask   (table_wmask),
     .table_ack     (table_ack),
     .commit_holdoff(commit_holdoff),
+    .write_hold    (write_hold),
     .irq           (irq)
 );

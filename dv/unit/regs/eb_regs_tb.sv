@@ -263,6 +263,7 @@ module eb_regs_tb;
       .all_lanes_locked    (all_lanes_locked),
       .commit_pending      (commit_pending),
       .commit_holdoff      (commit_holdoff),
+      .write_hold          (commit_holdoff),
       .pattern_busy        (pattern_busy),
       .phase_error         (phase_error),
       .crossing_error      (crossing_error),
