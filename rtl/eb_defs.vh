@@ -122,6 +122,7 @@
 `define EB_OFF_LEARN         62
 `define EB_OFF_BUNCH_BOUNDARY 50
 `define EB_OFF_BUNCH_READ    52
+`define EB_OFF_SET_SELECT    53
 `define EB_OFF_LEARN_SNAPSHOT 41
 `define EB_OFF_ID_IN         76
 `define EB_OFF_DECIDE_OUT    78

@@ -55,6 +55,7 @@ module eb_top #(
   localparam OFF_ALIGN_READ = `EB_ALIGN_READ;
   localparam OFF_ALIGN_OUT = `EB_OFF_ALIGN_OUT;
   localparam OFF_PED_OUT = `EB_OFF_PED_OUT;
+  localparam OFF_SET_SELECT = `EB_OFF_SET_SELECT;
   localparam OFF_LEARN_SNAPSHOT = `EB_OFF_LEARN_SNAPSHOT;
   localparam OFF_BUNCH_BOUNDARY = `EB_OFF_BUNCH_BOUNDARY;
   localparam OFF_BUNCH_READ = `EB_OFF_BUNCH_READ;
@@ -126,10 +127,12 @@ module eb_top #(
   wire [TAG_W-1:0] tag_0 = tag_taps[0+:TAG_W];
   wire [TAG_W-1:0] tag_20 = tag_taps[OFF_ALIGN_READ*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_22 = tag_taps[OFF_ALIGN_OUT*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_23 = tag_taps[(OFF_PED_OUT-1)*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_24 = tag_taps[OFF_PED_OUT*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_41 = tag_taps[OFF_LEARN_SNAPSHOT*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_50 = tag_taps[OFF_BUNCH_BOUNDARY*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_52 = tag_taps[OFF_BUNCH_READ*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_53 = tag_taps[OFF_SET_SELECT*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_60 = tag_taps[OFF_FIR_OUT*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_62 = tag_taps[OFF_LEARN*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_76 = tag_taps[OFF_ID_IN*TAG_W+:TAG_W];
@@ -142,6 +145,8 @@ module eb_top #(
   // configuration bus
   wire cfg_write;
   wire cfg_read;
+  wire cfg_set_write;
+  wire cfg_set_read;
   wire [`EB_CFG_ADDR_W-1:0] cfg_addr;
   wire [31:0] cfg_wdata;
   wire [3:0] cfg_wstrb;
@@ -150,6 +155,7 @@ module eb_top #(
 
   // shadow settings from the register block
   wire [`EB_CROSSING_W-1:0] orbit_length;
+  wire [`EB_LIMITS_W-1:0] set_limits;
   wire [`EB_VETO_W-1:0] veto;
   wire [`EB_RAW_W-1:0] sat_code;
   wire [`EB_TABLE_W-1:0] decision_table;
@@ -213,6 +219,7 @@ module eb_top #(
   wire timing_synchronized;
   wire commit_pending;
   wire commit_holdoff;
+  wire write_hold;
   wire pattern_busy;
   wire phase_error;
   wire crossing_error;
@@ -252,6 +259,7 @@ module eb_top #(
   wire [31:0] install_count;
   wire [31:0] discard_count;
   wire learn_discard;
+  wire learn_settled;
 
   // engine to the slices
   wire learn_valid;
@@ -292,6 +300,7 @@ module eb_top #(
       .tp_command         (tp_command),
       .commit_request     (commit_request),
       .orbit_length       (orbit_length),
+      .set_limits         (set_limits),
       .tp_crossing        (tp_crossing),
       .tp_delay           (tp_delay),
       .tp_count           (tp_count),
@@ -325,6 +334,7 @@ module eb_top #(
       .synchronized       (timing_synchronized),
       .commit_pending     (commit_pending),
       .commit_holdoff     (commit_holdoff),
+      .write_hold         (write_hold),
       .pattern_busy       (pattern_busy),
       .phase_error        (phase_error),
       .crossing_error     (crossing_error),
@@ -381,9 +391,11 @@ module eb_top #(
           .tag_0            (tag_0),
           .tag_20           (tag_20),
           .tag_22           (tag_22),
+          .tag_23           (tag_23),
           .tag_24           (tag_24),
           .tag_50           (tag_50),
           .tag_52           (tag_52),
+          .tag_53           (tag_53),
           .tag_60           (tag_60),
           .tag_76           (tag_76),
           .tag_78           (tag_78),
@@ -406,6 +418,8 @@ module eb_top #(
           .tp_fire          (tp_fire),
           .cfg_write        (cfg_write),
           .cfg_read         (cfg_read),
+          .cfg_set_write    (cfg_set_write),
+          .cfg_set_read     (cfg_set_read),
           .cfg_addr         (cfg_addr),
           .cfg_wdata        (cfg_wdata),
           .cfg_wstrb        (cfg_wstrb),
@@ -527,7 +541,8 @@ module eb_top #(
       .learn_status_orbit  (learn_status_orbit),
       .install_count       (install_count),
       .discard_count       (discard_count),
-      .learn_discard       (learn_discard)
+      .learn_discard       (learn_discard),
+      .learn_settled       (learn_settled)
   );
 
   eb_sum #(
@@ -616,11 +631,14 @@ module eb_top #(
       .s_axil_rready       (rready_open),
       .cfg_write           (cfg_write),
       .cfg_read            (cfg_read),
+      .cfg_set_write       (cfg_set_write),
+      .cfg_set_read        (cfg_set_read),
       .cfg_addr            (cfg_addr),
       .cfg_wdata           (cfg_wdata),
       .cfg_wstrb           (cfg_wstrb),
       .cfg_rdata           (cfg_rdata_reg),
       .orbit_length        (orbit_length),
+      .set_limits          (set_limits),
       .veto                (veto),
       .sat_code            (sat_code),
       .decision_table      (decision_table),
@@ -661,6 +679,7 @@ module eb_top #(
       .all_lanes_locked    (all_lanes_locked),
       .commit_pending      (commit_pending),
       .commit_holdoff      (commit_holdoff),
+      .write_hold          (write_hold),
       .pattern_busy        (pattern_busy),
       .phase_error         (phase_error),
       .crossing_error      (crossing_error),
@@ -694,6 +713,7 @@ module eb_top #(
       .install_count       (install_count),
       .discard_count       (discard_count),
       .learn_discard       (learn_discard),
+      .learn_settled       (learn_settled),
       .irq                 (irq)
   );
 
