@@ -36,10 +36,18 @@
 #define A_DISCARD_COUNT 0x007C
 #define A_TABLE_ADDR 0x0080
 #define A_TABLE_DATA 0x0084
+#define A_SET_LIMITS 0x0088
 #define A_LEARN_MASK 0x00A0
 #define A_PATTERN 0x1000
 #define A_RATE 0x3000
 #define A_CHANNEL 0x4000
+#define A_SET_COEF 0x8000
+
+/* Coefficient sets: set 0 is the channel block, sets 1 to 3 sit in the set blocks */
+#define SETS 4
+#define SET_WORDS 3
+#define SET_LIMITS_FIELDS 0x00FFFFFFu
+#define POSITION_MAX 255
 
 enum {
     G_ORBIT_LENGTH,
@@ -89,6 +97,8 @@ enum {
     W_CH_STATUS = 15
 };
 
+static const uint32_t set_fields[SET_WORDS] = {0x03FF03FF, 0x03FF03FF, 0x000003FF};
+
 static const uint32_t channel_fields[16] = {
     0x0000010F, 0x0001FF07, 0x00003FFF, 0, 0, 0x03FF03FF, 0x03FF03FF, 0x000F03FF,
     0x0000FFFF, 0x3FFF3FFF, 0xFFFFFFFF, 0x0FFFFFFF, 0x000003FF, 0x00003FFF, 0x00000001, 0,
@@ -100,6 +110,8 @@ typedef struct {
     uint32_t global[NUM_GLOBALS];
     uint32_t channel[MAX_CHANNELS][16];
     uint32_t pattern[128];
+    uint32_t set_limits;
+    uint32_t set_coef[MAX_CHANNELS][SETS][SET_WORDS];
     uint8_t load_armed[MAX_CHANNELS];
     uint8_t install_armed[MAX_CHANNELS];
 } config_t;
@@ -134,6 +146,11 @@ typedef struct {
     int test_pulse;
     int sync;
     int renumber;
+    int pattern_commit;
+    int position;
+    int set;
+    int settled;
+    int sets_on;
     int processed;
     int resulted;
     int free_results;
@@ -174,6 +191,7 @@ typedef struct {
     int latency;
     int zs;
     int64_t central;
+    int set;
     int data_lost_required;
     uint16_t *expect;
     uint8_t *pass;
@@ -305,6 +323,12 @@ struct eb_model {
     struct status_state *status;
     struct bunch_state *bunch;
     int renumber_next;
+
+    /* train position of the crossing started last, settled flag, pattern written since the
+     * previous commit */
+    int position;
+    int settled;
+    int pattern_written;
 
     int64_t stat[16];
     char message[MESSAGE_SIZE];
@@ -447,6 +471,7 @@ static void config_defaults(eb_model *m, config_t *c) {
     for (int g = 0; g < MAX_CHANNELS; g++) {
         c->channel[g][W_COEF23] = 1;
         c->channel[g][W_CAL] = 256u << 16;
+        for (int k = 1; k < SETS; k++) c->set_coef[g][k][1] = 1;
     }
 }
 
@@ -581,6 +606,9 @@ static void reset_state(eb_model *m) {
     m->readout_change = m->cycle;
     m->beat_count = 0;
     m->renumber_next = 0;
+    m->position = 0;
+    m->settled = 0;
+    m->pattern_written = 0;
     bunch_reset(m);
     status_reset(m);
 }
@@ -763,14 +791,17 @@ static void process_crossing(eb_model *m, int64_t seq) {
     }
     r->processed = 1;
 
-    /* filter output y[seq-2] with the coefficients in force at seq */
+    /* filter output y[seq-2] with the values in force at seq of the set of crossing seq-2 */
     if (seq - 2 >= 0 && r2->seq == seq - 2 && r2->crossing == 0) bunch_boundary(m, seq - 2);
     for (int g = 0; g < m->channels; g++) {
         const uint32_t *cw = c0->channel[g];
+        const uint32_t *set = c0->set_coef[g][r2->set];
+        uint32_t w01 = r2->set ? set[0] : cw[W_COEF01];
+        uint32_t w23 = r2->set ? set[1] : cw[W_COEF23];
+        uint32_t w4 = r2->set ? set[2] : cw[W_COEF4];
         int32_t coef[5] = {
-            sign_extend(cw[W_COEF01], 10),       sign_extend(cw[W_COEF01] >> 16, 10),
-            sign_extend(cw[W_COEF23], 10),       sign_extend(cw[W_COEF23] >> 16, 10),
-            sign_extend(cw[W_COEF4], 10),
+            sign_extend(w01, 10), sign_extend(w01 >> 16, 10), sign_extend(w23, 10),
+            sign_extend(w23 >> 16, 10), sign_extend(w4, 10),
         };
         int drop = (int)((cw[W_COEF4] >> 16) & 15);
         int64_t sum = fir_sum(coef, r->d[g], r1->d[g], r2->d[g], r3->d[g], r4->d[g]);
@@ -870,6 +901,10 @@ static void take_accept(eb_model *m, int test_pulse) {
     a->test_pulse = test_pulse;
     readout_settings(c, &a->window, &a->pre, &a->latency, &a->zs);
     a->central = m->seq - a->latency;
+    {
+        const crossing_t *central = record_if(m, a->central);
+        a->set = central ? central->set : 0;
+    }
     a->status = ACC_PENDING;
     a->run = -1;
     a->stall_epoch = m->stall ? m->stall_epoch : 0;
@@ -962,6 +997,8 @@ static void try_commit(eb_model *m, crossing_t *r) {
     m->previous = m->active;
     m->active = m->shadow;
     m->active_from = m->seq;
+    r->pattern_commit = m->pattern_written;
+    m->pattern_written = 0;
     memset(m->shadow.load_armed, 0, sizeof m->shadow.load_armed);
     memset(m->shadow.install_armed, 0, sizeof m->shadow.install_armed);
     m->commit_pending = 0;
@@ -972,6 +1009,27 @@ static void try_commit(eb_model *m, crossing_t *r) {
     m->stat[EB_STAT_COMMITS]++;
     if (m->verbose) say(m, "note @%lld: commit at crossing %lld", (long long)m->cycle,
                         (long long)m->seq);
+}
+
+/* Set of a train position under the limits */
+static int set_of_position(uint32_t limits, int position) {
+    if (position < 1) return 0;
+    for (int k = 1; k < SETS; k++)
+        if (position <= (int)((limits >> (8 * (k - 1))) & 0xFF)) return k;
+    return 0;
+}
+
+/* Train position, set and settled flag of the crossing just started */
+static void crossing_sets(eb_model *m, crossing_t *r, const config_t *c) {
+    int disruption = r->seq == 0 || r->renumber;
+    if (r->commit && (orbit_length(&m->previous) != orbit_length(&m->active) || r->pattern_commit))
+        disruption = 1;
+    r->settled = !disruption && (m->settled || m->position == 0 || m->position == POSITION_MAX);
+    r->position = r->empty ? 0 : m->position < POSITION_MAX ? m->position + 1 : POSITION_MAX;
+    r->sets_on = (c->set_limits & SET_LIMITS_FIELDS) != 0;
+    r->set = set_of_position(c->set_limits, r->position);
+    m->settled = r->settled;
+    m->position = r->position;
 }
 
 static void start_crossing(eb_model *m) {
@@ -995,6 +1053,7 @@ static void start_crossing(eb_model *m) {
     {
         const config_t *c = config_at(m, m->seq);
         r->empty = (int)((c->pattern[(m->crossing >> 5) & 127] >> (m->crossing & 31)) & 1);
+        crossing_sets(m, r, c);
     }
     tp_crossing_start(m, r);
     bunch_crossing_start(m, r);
@@ -1368,7 +1427,9 @@ typedef enum {
     R_TABLE_ADDR,
     R_TABLE_DATA,
     R_LEARN_MASK,
-    R_BUNCH
+    R_BUNCH,
+    R_SET_LIMITS,
+    R_SET_COEF
 } reg_kind;
 
 typedef struct {
@@ -1403,7 +1464,21 @@ static reg_t decode(const eb_model *m, uint32_t addr) {
     case A_DISCARD_COUNT: r.kind = R_DISCARD_COUNT; return r;
     case A_TABLE_ADDR: r.kind = R_TABLE_ADDR; return r;
     case A_TABLE_DATA: r.kind = R_TABLE_DATA; return r;
+    case A_SET_LIMITS: r.kind = R_SET_LIMITS; return r;
     default: break;
+    }
+    /* set k of a channel at word 4k to 4k+2; words 0 to 3, word 4k+3 and slot 15 answer SLVERR */
+    if (a >= A_SET_COEF && a < A_SET_COEF + 0x400 * (uint32_t)m->slices) {
+        int s = (int)(a - A_SET_COEF) / 0x400;
+        int c = (int)((a - A_SET_COEF) % 0x400) / 0x40;
+        int w = (int)((a - A_SET_COEF) % 0x40) / 4;
+        if (c < 15 && w >= 4 && w % 4 < SET_WORDS) {
+            r.kind = R_SET_COEF;
+            r.slice = s;
+            r.index = s * PHASES + c;
+            r.word = w;
+        }
+        return r;
     }
     if (a >= A_LEARN_MASK && a < A_LEARN_MASK + 32) {
         r.kind = R_LEARN_MASK;
@@ -1587,6 +1662,7 @@ int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb) {
     }
     case R_PATTERN: {
         uint32_t *reg = &m->shadow.pattern[r.index];
+        m->pattern_written = 1;
         check_pattern_held(m, addr, m->cycle, "write");
         check_pattern_boundary(m, addr, m->cycle, "write");
         *reg = (*reg & ~bytes) | (data & bytes);
@@ -1597,6 +1673,16 @@ int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb) {
         check_holdoff(m, addr, "a channel shadow register");
         *reg = ((*reg & ~bytes) | (data & bytes)) & channel_fields[r.word];
         if (r.word == W_PED_LOAD) m->shadow.load_armed[r.index] = 1;
+        return EB_MODEL_OKAY;
+    }
+    case R_SET_LIMITS:
+        check_holdoff(m, addr, "SET_LIMITS");
+        m->shadow.set_limits = ((m->shadow.set_limits & ~bytes) | (data & bytes)) & SET_LIMITS_FIELDS;
+        return EB_MODEL_OKAY;
+    case R_SET_COEF: {
+        uint32_t *reg = &m->shadow.set_coef[r.index][r.word / 4][r.word % 4];
+        check_holdoff(m, addr, "a set coefficient register");
+        *reg = ((*reg & ~bytes) | (data & bytes)) & set_fields[r.word % 4];
         return EB_MODEL_OKAY;
     }
     case R_CH_STATUS:
@@ -1720,6 +1806,8 @@ int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
         *data = m->shadow.pattern[r.index];
         break;
     case R_CHANNEL: *data = m->shadow.channel[r.index][r.word]; break;
+    case R_SET_LIMITS: *data = m->shadow.set_limits; break;
+    case R_SET_COEF: *data = m->shadow.set_coef[r.index][r.word / 4][r.word % 4]; break;
     case R_CH_STATUS: {
         const config_t *c = config_at(m, m->seq);
         *data = m->channel_flag[r.index] | (((c->channel[r.index][W_ALIGN] >> 8) & 1) << 1);
@@ -1874,6 +1962,7 @@ struct bunch_state {
     int install_id;
     int install_slot;
     int last_channel;
+    int settled;
     int next_id;
     int32_t sum[TABLE_DEPTH];
     int32_t install_sum[TABLE_DEPTH];
@@ -2061,6 +2150,7 @@ static void bunch_reset(eb_model *m) {
     b->collecting = 0;
     b->installing = 0;
     b->gate_tainted = 0;
+    b->settled = 0;
     b->last_channel = -1;
     b->installs_total = 0;
     b->discards_total = 0;
@@ -2122,7 +2212,8 @@ static boundary_t boundary_take(eb_model *m, int64_t seq) {
 }
 
 static uint32_t learn_status_value(const struct bunch_state *b) {
-    uint32_t value = (uint32_t)b->collecting | ((uint32_t)b->installing << 1);
+    uint32_t value = (uint32_t)b->collecting | ((uint32_t)b->installing << 1) |
+                     ((uint32_t)b->settled << 2);
     if (b->collecting)
         value |= ((uint32_t)b->gate_channel << 8) | ((uint32_t)(b->gate_orbit & 0xFFF) << 16);
     return value;
@@ -2170,16 +2261,19 @@ static void bunch_boundary(eb_model *m, int64_t seq) {
     int finished = -1;
     int64_t discards_before = b->discards_total;
 
-    /* renumbering and setup changes of the commit at B */
+    /* position restarts and setup changes of the commit at B */
     memset(setup, 0, sizeof setup);
     if (r->commit) {
         const config_t *old = &m->previous, *now = &m->active;
         if (orbit_length(old) != orbit_length(now)) renumber = 1;
+        if (old->set_limits != now->set_limits) renumber = 1;
+        if (r->pattern_commit && now->set_limits) renumber = 1;
         for (int g = 0; g < m->channels; g++) {
             const uint32_t *a = old->channel[g], *c = now->channel[g];
             setup[g] = a[W_COEF01] != c[W_COEF01] || a[W_COEF23] != c[W_COEF23] ||
                        a[W_COEF4] != c[W_COEF4] || (a[W_ALIGN] & 15) != (c[W_ALIGN] & 15) ||
-                       a[W_PED_CONFIG] != c[W_PED_CONFIG] || now->load_armed[g];
+                       a[W_PED_CONFIG] != c[W_PED_CONFIG] || now->load_armed[g] ||
+                       memcmp(old->set_coef[g], now->set_coef[g], sizeof old->set_coef[g]) != 0;
         }
     }
     if (renumber) {
@@ -2243,7 +2337,11 @@ static void bunch_boundary(eb_model *m, int64_t seq) {
         }
     }
     b->gate_tainted = 0;
-    if (!b->collecting && (snap.config & 1)) gate_start(m, &snap, seq);
+
+    /* while a limit is nonzero a gate starts only where the positions are settled */
+    b->settled = r->settled;
+    if (!b->collecting && (snap.config & 1) && (r->settled || !r->sets_on))
+        gate_start(m, &snap, seq);
 
     /* installed bits: clears win over sets */
     for (int g = 0; g < m->channels; g++) {
@@ -2817,7 +2915,7 @@ static int check_event(eb_model *m, const uint64_t *beats, int count) {
                  (unsigned long long)b0);
         return 1;
     }
-    if ((b0 >> 56) != 0xEB || ((b0 >> 48) & 0xFF) != 0x01 || ((b0 >> 12) & 0xF)) {
+    if ((b0 >> 56) != 0xEB || ((b0 >> 48) & 0xFF) != 0x02 || ((b0 >> 12) & 0xF)) {
         mismatch(m, "event header beat 0 %016llx has a wrong marker, version or zero field",
                  (unsigned long long)b0);
         errors++;
@@ -2946,6 +3044,7 @@ static int check_event(eb_model *m, const uint64_t *beats, int count) {
     uint64_t expect1 = ((uint64_t)m->channels << 56) | ((uint64_t)a->window << 53) |
                        ((uint64_t)a->pre << 50) | ((uint64_t)a->zs << 49) |
                        ((uint64_t)a->latency << 40) | ((uint64_t)expected_flags << 32) |
+                       ((uint64_t)(empty ? 0 : a->set) << 28) |
                        ((uint64_t)(empty ? 0 : (a->central & 0xFFF)) << 16);
     if (b1 != expect1) {
         mismatch(m, "event %u (accept edge %lld, crossing %d): header beat 1 expected %016llx seen "
@@ -3079,6 +3178,21 @@ int eb_model_crossing_of(eb_model *m, int64_t seq) {
 int eb_model_valid_of(eb_model *m, int64_t seq) {
     const crossing_t *r = record_if(m, seq);
     return r ? r->sync : -1;
+}
+
+int eb_model_position_of(eb_model *m, int64_t seq) {
+    const crossing_t *r = record_if(m, seq);
+    return r ? r->position : -1;
+}
+
+int eb_model_set_of(eb_model *m, int64_t seq) {
+    const crossing_t *r = record_if(m, seq);
+    return r ? r->set : -1;
+}
+
+int eb_model_settled_of(eb_model *m, int64_t seq) {
+    const crossing_t *r = record_if(m, seq);
+    return r ? r->settled : -1;
 }
 
 /* Status registers and busy

@@ -134,6 +134,11 @@ int eb_model_result(eb_model *m, int64_t seq, int channel);
 /* Crossing number of crossing seq, and its frame validity (1 valid) */
 int eb_model_crossing_of(eb_model *m, int64_t seq);
 int eb_model_valid_of(eb_model *m, int64_t seq);
+/* Train position (0 to 255), coefficient set (0 to 3) and settled flag of crossing seq, -1 when
+ * not known */
+int eb_model_position_of(eb_model *m, int64_t seq);
+int eb_model_set_of(eb_model *m, int64_t seq);
+int eb_model_settled_of(eb_model *m, int64_t seq);
 
 /* Status registers and busy, checked once eb_model_status_enable turns them on.
  * eb_model_read_value gives the data of the read just reported by eb_model_read. PED_VALUE,
