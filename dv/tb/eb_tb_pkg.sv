@@ -85,6 +85,18 @@ package eb_tb_pkg;
     chandle m,
     longint seq
   );
+  import "DPI-C" function int eb_model_position_of(
+    chandle m,
+    longint seq
+  );
+  import "DPI-C" function int eb_model_set_of(
+    chandle m,
+    longint seq
+  );
+  import "DPI-C" function int eb_model_settled_of(
+    chandle m,
+    longint seq
+  );
 
   localparam int STROBE_BCR = 1;
   localparam int STROBE_ECR = 2;
@@ -145,6 +157,7 @@ package eb_tb_pkg;
   localparam bit [15:0] REG_DISCARD_COUNT = 16'h007C;
   localparam bit [15:0] REG_TABLE_ADDR = 16'h0080;
   localparam bit [15:0] REG_TABLE_DATA = 16'h0084;
+  localparam bit [15:0] REG_SET_LIMITS = 16'h0088;
   localparam bit [15:0] REG_LEARN_MASK = 16'h00A0;
   localparam bit [15:0] REG_BUNCH_PATTERN = 16'h1000;
   localparam bit [15:0] REG_RATE = 16'h3000;
@@ -176,6 +189,11 @@ package eb_tb_pkg;
 
   function automatic bit [15:0] channel_address(int g, int word);
     return 16'h4000 + 16'(16'h400 * (g / 15) + 16'h40 * (g % 15) + 4 * word);
+  endfunction
+
+  // word w (0 COEF01, 1 COEF23, 2 COEF4) of set k (1 to 3) of global channel g
+  function automatic bit [15:0] set_address(int g, int k, int word);
+    return 16'h8000 + 16'(16'h400 * (g / 15) + 16'h40 * (g % 15) + 16'h10 * k + 4 * word);
   endfunction
 
   function automatic bit [15:0] lane_address(int s, int word);
