@@ -3065,6 +3065,7 @@ static int check_event(eb_model *m, const uint64_t *beats, int count) {
         errors++;
     }
     if (!empty && a->expect) errors += compare_records(m, a, beats, count);
+    if (!empty && a->set) m->stat[EB_STAT_SET_EVENTS + a->set - 1]++;
 
     if (m->verbose)
         say(m, "note @%lld: event %u ECR %d crossing %d flags %02x beats %d", (long long)m->cycle,

@@ -111,6 +111,7 @@ int eb_model_message_length(eb_model *m);
 #define EB_STAT_IDS 10          /* identifications in valid crossings */
 #define EB_STAT_LANE_ERRORS 11
 #define EB_STAT_PARITY_ERRORS 12
+#define EB_STAT_SET_EVENTS 13     /* 13 to 15: events with records whose central crossing has set 1 to 3 */
 int64_t eb_model_stat(eb_model *m, int which);
 
 /* Timing unit state of the current edge */
