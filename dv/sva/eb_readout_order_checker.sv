@@ -79,7 +79,7 @@ module eb_readout_order_checker #(
   } stamp_t;
 
   function automatic logic header0_ok(input stamp_t stamp, input logic [63:0] beat);
-    return beat[63:48] == 16'hEB01 && beat[47:40] == stamp.ecr && beat[39:16] == stamp.event_number &&
+    return beat[63:48] == 16'hEB02 && beat[47:40] == stamp.ecr && beat[39:16] == stamp.event_number &&
         beat[15:12] == 4'h0 && beat[11:0] == (stamp.run ? 12'h000 : stamp.crossing);
   endfunction
 
