@@ -120,6 +120,7 @@ package eb_tb_pkg;
   localparam int STAT_IDS = 10;
   localparam int STAT_LANE_ERRORS = 11;
   localparam int STAT_PARITY_ERRORS = 12;
+  localparam int STAT_SET_EVENTS = 13;  // 13 to 15 for sets 1 to 3
 
   localparam int STICKY_LEARN_DISCARD = 7;
   localparam int BUNCH_APPLY = 0;
@@ -214,5 +215,6 @@ package eb_tb_pkg;
   `include "eb_tb_tests_cover.svh"
   `include "eb_tb_tests_reset.svh"
   `include "eb_tb_tests_bunch.svh"
+  `include "eb_tb_tests_sets.svh"
 
 endpackage

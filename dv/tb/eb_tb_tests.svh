@@ -1198,6 +1198,9 @@ function automatic eb_test_base create_test(string name, eb_env env);
         "bunch_table_meet", "bunch_reset", "bunch_table_fill", "bunch_first_orbit":
     return create_bunch_test(name, env);
     "efficiency_bunch": return create_target_test(name, env);
+    "sets_random", "sets_limits_commit", "sets_pattern_commit", "sets_reset_train",
+        "sets_realign_train":
+    return create_sets_test(name, env);
     default: return create_cover_test(name, env);
   endcase
 endfunction
