@@ -105,6 +105,12 @@ $(BUILD)/test/crosscheck/result: dv/scripts/crosscheck.py dv/model/eb_model.c FO
 	@dv/scripts/run_check.sh --name crosscheck --dir $(@D) --pass-line -- \
 	  $(PYTHON) dv/scripts/crosscheck.py --build-dir $(BUILD)/crosscheck
 
+# the model's train positions, sets and settled flags against the rules worked out in Python
+TESTS += sets_crosscheck
+$(BUILD)/test/sets_crosscheck/result: dv/scripts/sets_crosscheck.py dv/model/eb_model.c FORCE
+	@dv/scripts/run_check.sh --name sets_crosscheck --dir $(@D) --pass-line -- \
+	  $(PYTHON) dv/scripts/sets_crosscheck.py --build-dir $(BUILD)/sets_crosscheck
+
 # the learned table of bunch_learn against the NumPy learning of dv/scripts/learn_crosscheck.py,
 # from the dump that the model writes where EB_LEARN_DUMP points
 LEARN_DUMP := $(BUILD)/test/learn_crosscheck/learn_dump.txt
