@@ -1,32 +1,32 @@
 // Coefficient sets by train position: set map, set blocks and their commits around trains
 
 class eb_test_sets extends eb_test_base;
-  int     latency         = 40;
-  int     window          = 2;
-  int     pre             = 1;
-  int     limits          [3];
-  bit     empty           [];  // empty bit by crossing number, as last written
-  int     set_coef        [240] [4] [5];  // channel, set 1 to 3, tap
-  int     event_crossings;
-  bit     set_writes      = 1;  // 0 leaves the set registers alone, to try the flow on a build without them
-  string  missing;
+  int latency = 40;
+  int window = 2;
+  int pre = 1;
+  int limits[3];
+  bit empty[];  // empty bit by crossing number, as last written
+  int set_coef[240][4][5];  // channel, set 1 to 3, tap
+  int event_crossings;
+  bit set_writes = 1;  // 0 leaves the set registers alone, to try the flow on a build without them
+  string missing;
 
   // what the crossings and commits went through
-  longint tallied         = -1;
-  longint set_crossings   [4];
+  longint tallied = -1;
+  longint set_crossings[4];
   longint deep_crossings;
   longint wrapped_trains;
-  longint targets         [$];  // central crossings to accept
-  longint last_target     = -1000;
-  bit     target_changes  = 1;
-  int     limit_commits;
-  int     pattern_commits;
-  int     coef_commits;
-  int     commits_mid_train;
-  int     set_changes_at_commit;
-  int     empty_limits_seen;
-  int     equal_limits_seen;
-  int     unordered_limits_seen;
+  longint targets[$];  // central crossings to accept
+  longint last_target = -1000;
+  bit target_changes = 1;
+  int limit_commits;
+  int pattern_commits;
+  int coef_commits;
+  int commits_mid_train;
+  int set_changes_at_commit;
+  int empty_limits_seen;
+  int equal_limits_seen;
+  int unordered_limits_seen;
 
   function new(eb_env env, string name, int orbit_length);
     super.new(env, name);
@@ -163,12 +163,12 @@ class eb_test_sets extends eb_test_base;
       bit clash;
       for (int t = 0; t < 5; t++)
       set_coef[g][k][t] = clip10(
-          env.fe.coefficients[t] * $urandom_range(30, 150) / 100 + $urandom_range(0, 40) - 20
-      );
+          env.fe.coefficients[t] * $urandom_range(30, 150) / 100 + $urandom_range(0, 40) - 20);
       do begin
         clash = 0;
         for (int other = 0; other < k; other++) if (same_taps(g, k, other)) clash = 1;
-        if (clash) set_coef[g][k][2] = clip10(set_coef[g][k][2] + 7 * k - 100 * (set_coef[g][k][2] > 400));
+        if (clash)
+          set_coef[g][k][2] = clip10(set_coef[g][k][2] + 7 * k - 100 * (set_coef[g][k][2] > 400));
       end while (clash);
     end
   endfunction
@@ -223,7 +223,9 @@ class eb_test_sets extends eb_test_base;
 
   task random_limits();
     int a = $urandom_range(1, 40), b = $urandom_range(1, 40), c = $urandom_range(1, 255);
-    case ($urandom_range(0, 5))
+    case ($urandom_range(
+        0, 5
+    ))
       0: write_limits(0, 0, 0);
       1: write_limits(a, a, a);
       2: write_limits(a + 20, b, c);
@@ -280,12 +282,18 @@ class eb_test_sets extends eb_test_base;
     do begin
       env.wait_cycles(1);
       check_stop();
-    end while (!(eb_model_crossing(env.sb.model) == 0 && eb_model_phase(env.sb.model) == 0));
+    end while (!(eb_model_crossing(
+        env.sb.model
+    ) == 0 && eb_model_phase(
+        env.sb.model
+    ) == 0));
     boundary = eb_model_seq(env.sb.model);
     require(env.sb.stat(STAT_COMMITS) == commits + 1, $sformatf(
             "no commit at the boundary of crossing seq %0d", boundary));
     previous = eb_model_set_of(env.sb.model, boundary - 1);
-    if (eb_model_position_of(env.sb.model, boundary) > 0 && eb_model_position_of(
+    if (eb_model_position_of(
+            env.sb.model, boundary
+        ) > 0 && eb_model_position_of(
             env.sb.model, boundary - 1
         ) > 0)
       commits_mid_train++;
@@ -324,7 +332,9 @@ class eb_test_sets extends eb_test_base;
     do begin
       env.wait_cycles(1);
       check_stop();
-    end while (eb_model_phase(env.sb.model) != 3 || eb_model_position_of(
+    end while (eb_model_phase(
+        env.sb.model
+    ) != 3 || eb_model_position_of(
         env.sb.model, eb_model_seq(env.sb.model)
     ) < p);
   endtask
@@ -339,8 +349,10 @@ class eb_test_sets extends eb_test_base;
     int g = $urandom_range(0, 15 * knobs.num_slices - 1);
     if (!set_writes) return;
     env.read(REG_SET_LIMITS, value);
-    for (int k = 1; k < 4; k++) for (int word = 0; word < 3; word++) env.read(set_address(g, k, word), value);
-    env.read(16'h8000 + 16'(16'h400 * (g / 15) + 16'h40 * (g % 15) + 4 * $urandom_range(0, 3)), value);
+    for (int k = 1; k < 4; k++)
+      for (int word = 0; word < 3; word++) env.read(set_address(g, k, word), value);
+    env.read(16'h8000 + 16'(16'h400 * (g / 15) + 16'h40 * (g % 15) + 4 * $urandom_range(0, 3)),
+             value);
     env.read(set_address(g, $urandom_range(1, 3), 3), value);
     env.read(16'h8000 + 16'(16'h400 * (g / 15) + 16'h40 * 15 + 4 * $urandom_range(0, 15)), value);
     env.write(set_address(g, $urandom_range(1, 3), 3), 32'h0123_4567);
@@ -704,9 +716,7 @@ class eb_test_sets_realign_train extends eb_test_sets;
     read_learning();
 
     // crossing 20 sits at position 35 of the train that started at crossing 34
-    realign(20);
-    for (longint c = eb_model_seq(env.sb.model) - 3; c <= eb_model_seq(env.sb.model) + 2; c++)
-      aim(c);
+    realign_at(20, 1);
     read_learning();
     orbits(3);
     read_learning();
@@ -717,13 +727,28 @@ class eb_test_sets_realign_train extends eb_test_sets;
     commit_sets(boundary);
     pattern_commits++;
     orbits(3);
-    realign(25);
-    for (longint c = eb_model_seq(env.sb.model) - 3; c <= eb_model_seq(env.sb.model) + 2; c++)
-      aim(c);
+    realign_at(25, 0);
     read_learning();
     orbits(4);
     read_learning();
     env.read(REG_STICKY, value);
+  endtask
+
+  // realignment from a crossing inside a train, into a filled or an empty crossing 0
+  task realign_at(int x, bit filled_zero);
+    longint boundary;
+    realign(x);
+    boundary = eb_model_seq(env.sb.model);
+    require(eb_model_crossing(env.sb.model) == 0 && eb_model_phase(env.sb.model) == 0,
+            "the realignment did not start crossing 0 where expected");
+    require(eb_model_position_of(env.sb.model, boundary - 1) > 0, $sformatf(
+            "realignment at crossing %0d outside a train", x));
+    require((eb_model_position_of(env.sb.model, boundary) > 0) == filled_zero, $sformatf(
+            "crossing 0 after the realignment at crossing %0d is %s",
+            x,
+            filled_zero ? "empty" : "filled"
+            ));
+    for (longint c = boundary - 3; c <= boundary + 2; c++) aim(c);
   endtask
 
   virtual function void requirements();
@@ -732,11 +757,11 @@ class eb_test_sets_realign_train extends eb_test_sets;
 endclass
 
 function automatic eb_test_base create_sets_test(string name, eb_env env);
-  eb_test_sets_random        sets_random;
-  eb_test_sets_limits_commit sets_limits_commit;
+  eb_test_sets_random         sets_random;
+  eb_test_sets_limits_commit  sets_limits_commit;
   eb_test_sets_pattern_commit sets_pattern_commit;
-  eb_test_sets_reset_train   sets_reset_train;
-  eb_test_sets_realign_train sets_realign_train;
+  eb_test_sets_reset_train    sets_reset_train;
+  eb_test_sets_realign_train  sets_realign_train;
   case (name)
     "sets_random": begin
       sets_random = new(env);
