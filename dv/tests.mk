@@ -87,6 +87,7 @@ TOP_TESTS += rate_meter
 TOP_TESTS += reset_pulse
 TOP_TESTS += bunch_learn bunch_renumber bunch_length bunch_setup bunch_taint bunch_table_meet \
   bunch_reset bunch_table_fill bunch_first_orbit
+TOP_TESTS += sets_random sets_limits_commit sets_pattern_commit sets_reset_train sets_realign_train
 
 $(call sim_build, tb_small, tb, $(TB_FILES), -GNUM_SLICES=4)
 $(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)
@@ -103,6 +104,12 @@ TESTS += crosscheck
 $(BUILD)/test/crosscheck/result: dv/scripts/crosscheck.py dv/model/eb_model.c FORCE
 	@dv/scripts/run_check.sh --name crosscheck --dir $(@D) --pass-line -- \
 	  $(PYTHON) dv/scripts/crosscheck.py --build-dir $(BUILD)/crosscheck
+
+# the model's train positions, sets and settled flags against the rules worked out in Python
+TESTS += sets_crosscheck
+$(BUILD)/test/sets_crosscheck/result: dv/scripts/sets_crosscheck.py dv/model/eb_model.c FORCE
+	@dv/scripts/run_check.sh --name sets_crosscheck --dir $(@D) --pass-line -- \
+	  $(PYTHON) dv/scripts/sets_crosscheck.py --build-dir $(BUILD)/sets_crosscheck
 
 # the learned table of bunch_learn against the NumPy learning of dv/scripts/learn_crosscheck.py,
 # from the dump that the model writes where EB_LEARN_DUMP points

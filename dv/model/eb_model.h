@@ -111,6 +111,7 @@ int eb_model_message_length(eb_model *m);
 #define EB_STAT_IDS 10          /* identifications in valid crossings */
 #define EB_STAT_LANE_ERRORS 11
 #define EB_STAT_PARITY_ERRORS 12
+#define EB_STAT_SET_EVENTS 13     /* 13 to 15: events with records whose central crossing has set 1 to 3 */
 int64_t eb_model_stat(eb_model *m, int which);
 
 /* Timing unit state of the current edge */
@@ -134,6 +135,11 @@ int eb_model_result(eb_model *m, int64_t seq, int channel);
 /* Crossing number of crossing seq, and its frame validity (1 valid) */
 int eb_model_crossing_of(eb_model *m, int64_t seq);
 int eb_model_valid_of(eb_model *m, int64_t seq);
+/* Train position (0 to 255), coefficient set (0 to 3) and settled flag of crossing seq, -1 when
+ * not known */
+int eb_model_position_of(eb_model *m, int64_t seq);
+int eb_model_set_of(eb_model *m, int64_t seq);
+int eb_model_settled_of(eb_model *m, int64_t seq);
 
 /* Status registers and busy, checked once eb_model_status_enable turns them on.
  * eb_model_read_value gives the data of the read just reported by eb_model_read. PED_VALUE,
