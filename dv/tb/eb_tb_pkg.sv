@@ -209,6 +209,7 @@ package eb_tb_pkg;
   `include "eb_tb_env.svh"
   `include "eb_tb_tests.svh"
   `include "eb_tb_tests_overflow.svh"
+  `include "eb_tb_sets.svh"
   `include "eb_tb_targets.svh"
   `include "eb_tb_tests_status.svh"
   `include "eb_tb_tests_cover.svh"
