@@ -125,6 +125,7 @@ $(TARGET_PULSES)/pulse_info.txt: dv/scripts/pulses.py
 	@$(PYTHON) dv/scripts/pulses.py --out $(@D) --steps-per-ns 40 --length-ns 500 --seed $(SIM_SEED) > /dev/null
 
 TARGET_TESTS := latency throughput efficiency_unsat efficiency_sat cycle_counts efficiency_bunch
+TARGET_TESTS += efficiency_sets_unsat efficiency_sets_sat
 $(foreach test,$(TARGET_TESTS),$(call sim_test, $(test)_small, tb_small, +TEST=$(test) $(TARGET_ARGS), $(TARGET_PULSES)/pulse_info.txt))
 $(foreach test,$(TARGET_TESTS),$(call sim_test, $(test)_large, tb_large, +TEST=$(test) $(TARGET_ARGS), $(TARGET_PULSES)/pulse_info.txt))
 test.throughput_small.timeout := 900

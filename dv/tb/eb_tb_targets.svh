@@ -1301,12 +1301,335 @@ class eb_test_efficiency_bunch extends eb_test_efficiency;
   endfunction
 endclass
 
+// PF-03 and PF-04 with four coefficient sets in use across the bunch trains. The right crossing
+// of a pulse is the one that a noise-free copy of the reference model identifies with the sets
+// of its crossings, because where neighbouring crossings use different filters their decision
+// windows no longer meet at the crossing boundary.
+class eb_set_score;
+  longint time_right;
+  bit     time_good;
+  bit     defined;
+  bit     near_change;
+  int     right_set;
+  string  sets;
+  string  clean;
+endclass
+
+class eb_test_efficiency_sets extends eb_test_efficiency;
+  // set 0 comes from the settings file, the others have its energy scale at the same drop
+  int            set_coefficients[4][5] = '{
+      '{163, 376, 508, 185, -56},
+      '{199, 362, 479, 235, 0},
+      '{0, 380, 511, 310, 0},
+      '{-100, 420, 511, 333, -160}
+  };
+  int            limits          [   3] = '{5, 11, 17};
+  int            train_length           = 26;
+  int            train_gap              = 6;
+  int            same_sets;
+  eb_set_tracker tracker;
+  eb_clean_model clean;
+  eb_set_score   info            [   $];
+  longint        unknown_windows;
+
+  function new(eb_env env, string name);
+    super.new(env, name);
+    saturated = name == "efficiency_sets_sat";
+    spacing = saturated ? 20 : 16;
+    if (saturated) begin
+      population_size = '{20000, 10000};
+      population_name = '{
+          "PF-04 log-uniform 1.5 to 50 times saturation, tuned phase, four sets",
+          "log-uniform 1.5 to 50 times saturation, random phase, four sets"
+      };
+    end else begin
+      population_size = '{60000, 20000};
+      population_name = '{
+          "PF-03 uniform 10 sigma to saturation, random phase, four sets",
+          "log-uniform 10 sigma to saturation, random phase, four sets"
+      };
+    end
+    void'($value$plusargs("PULSES_MAIN=%d", population_size[0]));
+    void'($value$plusargs("PULSES_EXTRA=%d", population_size[1]));
+    // every set with the coefficients of set 0, which checks the scoring against a single filter
+    void'($value$plusargs("SETS_SAME=%d", same_sets));
+    population_left = population_size;
+    knobs.orbit_length = 64;
+    env.fe.orbit_length = 64;
+    tracker = new(env);
+    clean = new(env);
+  endfunction
+
+  function bit [31:0] pattern_word(int w);
+    bit [31:0] word = '0;
+    for (int b = 0; b < 32; b++) begin
+      int x = 32 * w + b;
+      if (x < knobs.orbit_length) word[b] = x % (train_length + train_gap) >= train_length;
+    end
+    return word;
+  endfunction
+
+  // Set coefficients of every channel, trains in the bunch pattern, and limits that give every
+  // set a part of each train
+  task program_sets();
+    eb_axil_txn t;
+    bit [31:0] word;
+    for (int tap = 0; tap < 5; tap++) set_coefficients[0][tap] = settings[$sformatf("a%0d", tap)];
+    if (same_sets) for (int k = 1; k < 4; k++) set_coefficients[k] = set_coefficients[0];
+    for (int g = 0; g < channels; g++) begin
+      for (int k = 1; k < 4; k++) begin
+        void'(env.axil.post_write(set_address(g, k, SET_WORD_COEF01),
+                                  32'(set_coefficients[k][0] & 'h3FF) |
+                                  (32'(set_coefficients[k][1] & 'h3FF) << 16)));
+        void'(env.axil.post_write(set_address(g, k, SET_WORD_COEF23),
+                                  32'(set_coefficients[k][2] & 'h3FF) |
+                                  (32'(set_coefficients[k][3] & 'h3FF) << 16)));
+        t = env.axil.post_write(set_address(g, k, SET_WORD_COEF4),
+                                32'(set_coefficients[k][4] & 'h3FF));
+      end
+    end
+    while (!t.done) env.wait_cycles(1);
+    for (int w = 0; w * 32 < knobs.orbit_length; w++) begin
+      word = pattern_word(w);
+      env.write(REG_BUNCH_PATTERN + 16'(4 * w), word);
+      tracker.pattern_written(w, word);
+    end
+    word = limits_word(limits[0], limits[1], limits[2]);
+    env.write(REG_SET_LIMITS, word);
+    tracker.limits_written(word);
+    $display("%s: orbit %0d crossings, trains of %0d crossings with gaps of %0d, limits %0d %0d %0d",
+             name, knobs.orbit_length, train_length, train_gap, limits[0], limits[1], limits[2]);
+    for (int k = 0; k < 4; k++)
+      $display("%s: set %0d coefficients %0d %0d %0d %0d %0d, drop %0d", name, k,
+               set_coefficients[k][0], set_coefficients[k][1], set_coefficients[k][2],
+               set_coefficients[k][3], set_coefficients[k][4], env.fe.drop);
+  endtask
+
+  virtual function void frame_seen(longint seq);
+    for (int g = 0; g < channels; g++) begin
+      if (tower_et[g] != 0) identified[g].push_back(seq);
+      while (pending[g].size() != 0 && pending[g][0].window_high <= seq) begin
+        score_sets(pending[g].pop_front());
+      end
+    end
+  endfunction
+
+  // right when the window holds exactly one identification, in the crossing that the
+  // noise-free model identifies as the only one of the window
+  function void score_sets(eb_target_pulse p);
+    int          g = p.channel;
+    int          count = 0;
+    bit          hit = 0;
+    bit          time_hit = 0;
+    longint      clean_ids[$];
+    eb_set_score s = new;
+    s.time_right = p.right;
+    for (longint x = p.window_low; x <= p.window_high; x++) begin
+      int id = clean.identified(x, g);
+      if (id < 0) unknown_windows++;
+      else if (id == 1) clean_ids.push_back(x);
+    end
+    s.clean = "";
+    foreach (clean_ids[i])
+      s.clean = {s.clean, i == 0 ? "" : ",", $sformatf("%0d", clean_ids[i])};
+    if (s.clean == "") s.clean = "none";
+    s.defined = clean_ids.size() == 1;
+    if (s.defined) p.right = clean_ids[0];
+
+    p.assigned = "";
+    while (identified[g].size() != 0 && identified[g][0] < p.window_low) begin
+      void'(identified[g].pop_front());
+      stray_ids++;
+    end
+    while (identified[g].size() != 0 && identified[g][0] <= p.window_high) begin
+      longint x = identified[g].pop_front();
+      count++;
+      if (x == p.right) hit = 1;
+      if (x == s.time_right) time_hit = 1;
+      p.assigned = {p.assigned, p.assigned == "" ? "" : ",", x >= p.right ? "+" : "", $sformatf(
+                    "%0d", x - p.right)};
+    end
+    if (p.assigned == "") p.assigned = "none";
+    p.good = s.defined && count == 1 && hit;
+    s.time_good = count == 1 && time_hit;
+    s.near_change = tracker.set_change_near(p.right, s.sets);
+    s.right_set = tracker.set_of(p.right);
+    scored.push_back(p);
+    info.push_back(s);
+  endfunction
+
+  virtual task run();
+    int waited = 0;
+    if (!read_settings()) begin
+      fail($sformatf("identification settings not readable from %s", settings_file));
+      return;
+    end
+    apply_settings();
+    start_observer();
+    tracker.start();
+    clean.start();
+    env.reset(6);
+    program_globals();
+    env.write(REG_VETO, 32'(settings["veto"]));
+    env.write(REG_SAT_CODE, 32'(settings["sat_code"]));
+    env.write(REG_DECISION_TABLE, 32'(settings["decision_table"]));
+    program_channels();
+    program_sets();
+    commit();
+    synchronize();
+    wait_lock();
+    run_crossings(knobs.orbit_length + 4);
+    check_stop();
+
+    foreach (next_slot[g]) next_slot[g] = env.fe.seq + 8 + longint'($urandom_range(0, spacing - 1));
+    knobs.accepts_on  = 1;
+    knobs.accept_mean = 400;
+    while (population_left[0] + population_left[1] != 0) begin
+      schedule();
+      env.wait_cycles(15);
+      check_stop();
+    end
+    while (pulses_pending() && waited < spacing + 40) begin
+      run_crossings(1);
+      waited++;
+    end
+    knobs.accepts_on = 0;
+
+    end_test();
+    evaluate();
+    report();
+  endtask
+
+  function string share(int population, int what, int value);
+    int total = 0;
+    int good = 0;
+    foreach (scored[i]) begin
+      bit in_bin;
+      if (scored[i].population != population) continue;
+      case (what)
+        0: in_bin = info[i].near_change == value;
+        1: in_bin = info[i].right_set == value;
+        default: in_bin = 1;
+      endcase
+      if (!in_bin) continue;
+      total++;
+      good += int'(what == 2 ? info[i].time_good : scored[i].good);
+    end
+    return $sformatf("%s (%0d of %0d)", percent(good, total), good, total);
+  endfunction
+
+  virtual function void evaluate();
+    int    total[2] = '{0, 0};
+    int    good[2] = '{0, 0};
+    int    undefined[2] = '{0, 0};
+    int    listed[2] = '{0, 0};
+    int    by_set[4] = '{0, 0, 0, 0};
+    int    near_total;
+    real   efficiency;
+    real   target = saturated ? 0.99 : 0.995;
+    string id = saturated ? "PF-04" : "PF-03";
+    string unit = saturated ? "times saturation" : "sigma";
+    foreach (scored[i]) begin
+      total[scored[i].population]++;
+      good[scored[i].population] += int'(scored[i].good);
+      undefined[scored[i].population] += int'(!info[i].defined);
+      if (info[i].right_set >= 0) by_set[info[i].right_set]++;
+      near_total += int'(info[i].near_change);
+    end
+    $display(
+        "%s: %0d pulses scored, one every %0d crossings on each of %0d channels, pedestal %0d, noise sigma %0d counts, saturation at amplitude %0d, %0d frames decoded, %0d identifications outside every pulse window, %0d writes mirrored to the noise-free model",
+        name, scored.size(), spacing, channels, knobs.pedestal, NOISE_SIGMA, saturation,
+        frames_decoded, stray_ids, clean.writes);
+    $display("%s: right crossings in set 0, 1, 2, 3: %0d, %0d, %0d, %0d; %0d pulses next to a set change",
+             name, by_set[0], by_set[1], by_set[2], by_set[3], near_total);
+    for (int population = 0; population < 2; population++) begin
+      string rate = percent(good[population], total[population]);
+      $display("%s: %s: %s (%0d of %0d)", name, population_name[population], rate,
+               good[population], total[population]);
+      print_bins(population);
+      $display("  next to a set change: %s", share(population, 0, 1));
+      $display("  away from set changes: %s", share(population, 0, 0));
+      for (int k = 0; k < 4; k++)
+        $display("  right crossing in set %0d: %s", k, share(population, 1, k));
+      $display("  against the crossing nearest the pulse maximum (printed only): %s", share(
+               population, 2, 0));
+      $display("  pulses without exactly one noise-free identification in their window: %0d",
+               undefined[population]);
+    end
+    for (int population = 0; population < 2; population++) begin
+      int    limit = population == 0 ? 1 << 30 : misses_listed;
+      int    misses = total[population] - good[population];
+      string shown = misses > limit ? $sformatf(", the first %0d listed", limit) : "";
+      if (misses == 0) continue;
+      $display(
+          "misses of %s: %0d%s (amplitude, phase of the maximum from the nearest sampling instant in ns, expected crossing seq from the noise-free model, assigned crossings relative to it, sets of the crossings from two before to two after it)",
+          population_name[population], misses, shown);
+      foreach (scored[i]) begin
+        eb_target_pulse p = scored[i];
+        if (p.population != population || p.good) continue;
+        if (listed[population]++ >= limit) break;
+        $display(
+            "  miss channel %0d: amplitude %0d (%0.2f %s), phase %0.2f ns, expected %0d (noise-free %s, nearest %0d), assigned %s, sets %s%s",
+            p.channel, p.amplitude, amplitude_unit(p.amplitude), unit,
+            real'(p.phase_steps) / env.fe.steps_per_ns, p.right, info[i].clean,
+            info[i].time_right, p.assigned, info[i].sets, info[i].near_change ?
+            ", next to a set change" : "");
+      end
+    end
+    efficiency = total[0] == 0 ? 0.0 : real'(good[0]) / real'(total[0]);
+    target_line(id, $sformatf(
+                "%s of %0d pulses with four sets (next to a set change %s)",
+                percent(
+                    good[0], total[0]
+                ),
+                total[0],
+                share(
+                    0, 0, 1
+                )
+                ), saturated ? ">= 99 %" : ">= 99.5 %", efficiency >= target);
+    check_capture();
+    if (failure != "") return;
+    if (unknown_windows != 0)
+      failure = $sformatf(
+          "%0d crossings of pulse windows had no result in the noise-free model", unknown_windows
+      );
+    else if (tracker.verdict() != "") failure = tracker.verdict();
+    else if (clean.marker_errors != 0)
+      failure = $sformatf(
+          "the noise-free lanes lost step with the front end (%0d marker differences)",
+          clean.marker_errors
+      );
+    else if (total[0] != population_size[0] || total[1] != population_size[1])
+      failure = $sformatf(
+          "%0d and %0d pulses scored of %0d and %0d",
+          total[0],
+          total[1],
+          population_size[0],
+          population_size[1]
+      );
+    else if (by_set[0] == 0 || by_set[1] == 0 || by_set[2] == 0 || by_set[3] == 0 || near_total == 0)
+      failure = $sformatf(
+          "right crossings by set %0d %0d %0d %0d and %0d next to a set change: not every set in use",
+          by_set[0],
+          by_set[1],
+          by_set[2],
+          by_set[3],
+          near_total
+      );
+    else if (efficiency < target)
+      failure = $sformatf(
+          "%s %s is below the %0.1f %% target", id, percent(good[0], total[0]), 100.0 * target
+      );
+  endfunction
+endclass
+
 function automatic eb_test_base create_target_test(string name, eb_env env);
   eb_test_latency          latency;
   eb_test_throughput       throughput;
   eb_test_efficiency       efficiency;
   eb_test_cycle_counts     cycle_counts;
   eb_test_efficiency_bunch efficiency_bunch;
+  eb_test_efficiency_sets  efficiency_sets;
   case (name)
     "latency": begin
       latency = new(env);
@@ -1327,6 +1650,10 @@ function automatic eb_test_base create_target_test(string name, eb_env env);
     "efficiency_bunch": begin
       efficiency_bunch = new(env);
       return efficiency_bunch;
+    end
+    "efficiency_sets_unsat", "efficiency_sets_sat": begin
+      efficiency_sets = new(env, name);
+      return efficiency_sets;
     end
     default: return null;
   endcase

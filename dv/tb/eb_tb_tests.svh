@@ -1198,6 +1198,7 @@ function automatic eb_test_base create_test(string name, eb_env env);
         "bunch_table_meet", "bunch_reset", "bunch_table_fill", "bunch_first_orbit":
     return create_bunch_test(name, env);
     "efficiency_bunch": return create_target_test(name, env);
+    "efficiency_sets_unsat", "efficiency_sets_sat": return create_target_test(name, env);
     default: return create_cover_test(name, env);
   endcase
 endfunction
