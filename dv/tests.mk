@@ -87,6 +87,7 @@ TOP_TESTS += rate_meter
 TOP_TESTS += reset_pulse
 TOP_TESTS += bunch_learn bunch_renumber bunch_length bunch_setup bunch_taint bunch_table_meet \
   bunch_reset bunch_table_fill bunch_first_orbit
+TOP_TESTS += sets_setup_installed sets_settle_gate sets_ring_overwrite
 
 $(call sim_build, tb_small, tb, $(TB_FILES), -GNUM_SLICES=4)
 $(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)

@@ -215,5 +215,6 @@ package eb_tb_pkg;
   `include "eb_tb_tests_cover.svh"
   `include "eb_tb_tests_reset.svh"
   `include "eb_tb_tests_bunch.svh"
+  `include "eb_tb_tests_sets_learn.svh"
 
 endpackage
