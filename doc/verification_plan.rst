@@ -381,9 +381,35 @@ Test cases
        the correction, reads in a commit hold-off, the wrap from 4095 to 0 and
        SLVERR for a channel that the build lacks
      - FN-BC-01, FN-BC-04
+   * - ``sets_setup_installed``
+     - sets 1 to 3 of a channel that is installed and applying, but does not
+       learn, committed while another channel learns: its installed bit clears
+       at that boundary and its correction stops, the other gate goes on; the
+       values in force committed again with the install armed, then ``a4`` of
+       set 3 alone; sets of the learning channel in mid-gate discard its gate
+       (design review R22)
+     - FN-BC-01, FN-BC-03
+   * - ``sets_settle_gate``
+     - with a nonzero limit: no gate at the boundary of a realigning BCR and
+       one at the next; a pattern without empty crossings holds the gate start
+       until the positions reach 255; a limits commit and a pattern commit at
+       the end of an install orbit (two discards, every installed bit cleared);
+       a pattern commit with every limit zero restarts nothing. ``LEARN_STATUS``
+       with its settled bit, the counters and ``BUNCH`` read every orbit (R20)
+     - FN-BC-02, FN-BC-03
+   * - ``sets_ring_overwrite``
+     - the set field of event headers for central crossings in every set,
+       zero-suppressed events without records, and with the stream held,
+       queued accepts whose windows are overwritten (data lost, set field 0)
+       right after events that are still intact; the testbench tracks the
+       train positions itself and checks the field and the model's positions
+     - FN-RO-01, FN-RO-04
    * - ``efficiency_bunch``
      - the efficiency target on a train baseline (see below)
      - PF-03, FN-BC-01, FN-BC-02
+   * - ``efficiency_sets_unsat``, ``efficiency_sets_sat``
+     - the efficiency targets with four coefficient sets (see below)
+     - PF-03, PF-04
    * - ``top_smoke`` (own testbench)
      - reset values at every port, a few accesses, lock and one pulse and event
      - FN-RS-01, FN-FM-01
@@ -607,9 +633,10 @@ Right crossing
 
 The right crossing of a pulse is taken from the generated pulse time alone: it
 is the crossing ``n`` whose sampling instant lies within 12.5 ns of the pulse
-maximum, that is ``-12.5 ns <= t_max - t_n < 12.5 ns``. The same definition holds
-for every coefficient set. It does not depend on the filter, so a filter that
-shifts pulses by a crossing is scored as wrong.
+maximum, that is ``-12.5 ns <= t_max - t_n < 12.5 ns``. It does not depend on
+the filter, so a filter that shifts pulses by a crossing is scored as wrong. The
+tests with four coefficient sets use the definition given with them under
+Efficiency.
 
 Efficiency
 ~~~~~~~~~~
@@ -630,6 +657,21 @@ Efficiency
   figure is held to 99.5 %. The same pulses then run again without it, a whole
   number of orbits later so that each meets the same baseline, and that figure
   is printed beside the first.
+* With four coefficient sets (``efficiency_sets_unsat``, ``efficiency_sets_sat``):
+  the PF-03 and PF-04 populations in orbits of 64 crossings, with trains of 26
+  filled crossings and gaps of 6, and limits 5, 11 and 17, so that every train
+  uses all four sets. Set 0 is the tuned filter of ``bcid_settings.rst`` and
+  sets 1 to 3 are a matched filter, a three-tap filter and a filter with
+  negative outer taps, each with the gain of set 0 at the same drop. Where
+  neighbouring crossings use different filters their decision windows no
+  longer meet at the crossing boundary, so for these tests the right crossing
+  is the one that the reference model identifies on the noise-free pulse with
+  the sets of its crossings. A pulse whose noise-free window holds no
+  identification or more than one counts as a miss. The figures are printed
+  overall, per amplitude bin, by the set of the right crossing, and for pulses
+  next to a set change (the sets of the crossings from two before to two
+  after the right crossing are not all equal). The figure against the crossing
+  nearest the pulse maximum is printed as well.
 
 Throughput
 ~~~~~~~~~~
