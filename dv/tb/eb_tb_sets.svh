@@ -108,7 +108,7 @@ class eb_set_tracker;
     if (model_position == ring_position[slot(seq)] && model_set == ring_set[slot(seq)]) return;
     disagreements++;
     if (disagreements <= 10)
-      env.sb.note($sformatf(
+      $display($sformatf(
                   "crossing seq %0d (crossing %0d): position %0d set %0d by the testbench, position %0d set %0d by the model",
                   seq,
                   ring_crossing[slot(seq)],
