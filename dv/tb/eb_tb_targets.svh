@@ -1308,7 +1308,9 @@ endclass
 class eb_set_score;
   longint time_right;
   bit     time_good;
+  bit     model_good;
   bit     defined;
+  bit     multiple;
   bit     near_change;
   int     right_set;
   string  sets;
@@ -1434,7 +1436,22 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
       s.clean = {s.clean, i == 0 ? "" : ",", $sformatf("%0d", clean_ids[i])};
     if (s.clean == "") s.clean = "none";
     s.defined = clean_ids.size() == 1;
-    if (s.defined) p.right = clean_ids[0];
+    s.multiple = clean_ids.size() > 1;
+    if (clean_ids.size() != 0) p.right = clean_ids[0];
+
+    // the reference model on the noisy input, which the block must match bit for bit
+    begin
+      int model_count = 0;
+      bit model_hit = 0;
+      for (longint x = p.window_low; x <= p.window_high; x++) begin
+        int word = eb_model_result(env.sb.model, x, g);
+        if (word >= 0 && word[10]) begin
+          model_count++;
+          if (x == p.right) model_hit = 1;
+        end
+      end
+      s.model_good = s.defined && model_count == 1 && model_hit;
+    end
 
     p.assigned = "";
     while (identified[g].size() != 0 && identified[g][0] < p.window_low) begin
@@ -1513,7 +1530,11 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
       endcase
       if (!in_bin) continue;
       total++;
-      good += int'(what == 2 ? info[i].time_good : scored[i].good);
+      case (what)
+        2: good += int'(info[i].time_good);
+        3: good += int'(info[i].model_good);
+        default: good += int'(scored[i].good);
+      endcase
     end
     return $sformatf("%s (%0d of %0d)", percent(good, total), good, total);
   endfunction
@@ -1522,6 +1543,7 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
     int    total[2] = '{0, 0};
     int    good[2] = '{0, 0};
     int    undefined[2] = '{0, 0};
+    int    multiple[2] = '{0, 0};
     int    listed[2] = '{0, 0};
     int    by_set[4] = '{0, 0, 0, 0};
     int    near_total;
@@ -1532,7 +1554,8 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
     foreach (scored[i]) begin
       total[scored[i].population]++;
       good[scored[i].population] += int'(scored[i].good);
-      undefined[scored[i].population] += int'(!info[i].defined);
+      undefined[scored[i].population] += int'(!info[i].defined && !info[i].multiple);
+      multiple[scored[i].population] += int'(info[i].multiple);
       if (info[i].right_set >= 0) by_set[info[i].right_set]++;
       near_total += int'(info[i].near_change);
     end
@@ -1553,8 +1576,11 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
         $display("  right crossing in set %0d: %s", k, share(population, 1, k));
       $display("  against the crossing nearest the pulse maximum (printed only): %s", share(
                population, 2, 0));
-      $display("  pulses without exactly one noise-free identification in their window: %0d",
-               undefined[population]);
+      $display("  the reference model on the same noisy input (printed only): %s", share(
+               population, 3, 0));
+      $display(
+          "  pulses whose noise-free window holds no identification: %0d, more than one: %0d (misses, the first one is the expected crossing)",
+          undefined[population], multiple[population]);
     end
     for (int population = 0; population < 2; population++) begin
       int    limit = population == 0 ? 1 << 30 : misses_listed;
