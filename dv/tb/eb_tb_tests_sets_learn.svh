@@ -14,6 +14,11 @@ class eb_test_sets extends eb_test_bunch;
     setup();
     body();
     require(tracker.verdict() == "", tracker.verdict());
+    $display("%s: %0d crossings of the testbench positions compared with the model, %0d differ; %s",
+             name, tracker.crossings_compared, tracker.disagreements,
+             missing == "" ? "every requirement of the test met so far" : {
+               "requirement not met: ", missing
+             });
     finish_bunch();
   endtask
 
@@ -88,6 +93,26 @@ class eb_test_sets extends eb_test_bunch;
             ));
   endtask
 
+  // LEARN_STATUS, the counters and STICKY; installs_read and discards_read take the values that
+  // the model expects, so the requirements of a test follow the specification
+  task read_counts();
+    bit [31:0] value;
+    read_checked(REG_LEARN_STATUS, value);
+    read_checked(REG_INSTALL_COUNT, value);
+    installs_read = int'(env.sb.last_expected);
+    read_checked(REG_DISCARD_COUNT, value);
+    discards_read = int'(env.sb.last_expected);
+    read_checked(REG_STICKY, value, 32'h80);
+  endtask
+
+  task watch(int n, int channels[$]);
+    repeat (n) begin
+      at_crossing(8);
+      read_counts();
+      read_bunch(channels);
+    end
+  endtask
+
   // returns in crossing 8 of the first install orbit seen within the given number of orbits
   task find_install_orbit(int orbits, string when);
     bit [31:0] status;
@@ -143,7 +168,7 @@ class eb_test_sets_setup_installed extends eb_test_sets;
     // of orbit 1
     start_learning(learn_channels, 1);
     at_crossing(8);
-    read_learning();
+    read_counts();
     discards_before = discards_read;
     installs_before = installs_read;
     write_sets(target, 1);
@@ -152,11 +177,11 @@ class eb_test_sets_setup_installed extends eb_test_sets;
     expect_installed(target, 0, "after a commit of sets 1 to 3 of an installed channel");
     read_status(status);
     require(status[0], "the gate of the learning channel stopped at the commit of another channel");
-    read_learning();
+    read_counts();
     require(discards_read == discards_before, $sformatf(
             "DISCARD_COUNT %0d after a set commit on a channel that does not learn, %0d before",
             discards_read, discards_before));
-    watch_orbits(3, watched);
+    watch(3, watched);
     require(installs_read > installs_before, $sformatf(
             "INSTALL_COUNT %0d: the learning channel did not install", installs_read));
     accept();
@@ -176,7 +201,7 @@ class eb_test_sets_setup_installed extends eb_test_sets;
     commit();
     at_crossing(8);
     expect_installed(target, 0, "after a commit of a4 of set 3");
-    read_learning();
+    read_counts();
 
     // sets of the learning channel itself in the first orbit of its gate discard that gate
     discards_before = discards_read;
@@ -189,11 +214,11 @@ class eb_test_sets_setup_installed extends eb_test_sets;
     write_sets(learner, 2);
     commit();
     at_crossing(8);
-    read_learning();
+    read_counts();
     require(discards_read > discards_before, $sformatf(
             "DISCARD_COUNT %0d after a set commit on the learning channel in mid-gate, %0d before",
             discards_read, discards_before));
-    watch_orbits(1, watched);
+    watch(1, watched);
     learn(0, 1);
     pulses_and_accepts(3, 12);
   endtask
@@ -239,7 +264,7 @@ class eb_test_sets_settle_gate extends eb_test_sets;
     at_crossing(8);
     read_status(status);
     require(status[0], "no gate collects after learning started");
-    read_learning();
+    read_counts();
     discards_before = discards_read;
     realign(20);
     at_crossing(8);
@@ -247,7 +272,7 @@ class eb_test_sets_settle_gate extends eb_test_sets;
     require(!status[0] && !status[2], $sformatf(
             "LEARN_STATUS %08x expected by the model after a realigning BCR: a gate or settled",
             status));
-    read_learning();
+    read_counts();
     require(discards_read > discards_before, "the realigning BCR discarded no gate");
     at_crossing(8);
     read_status(status);
@@ -263,7 +288,7 @@ class eb_test_sets_settle_gate extends eb_test_sets;
     for (int i = 0; i < 10; i++) begin
       at_crossing(8);
       read_status(status);
-      read_learning();
+      read_counts();
       read_bunch(watched);
       if (status[0] && status[2]) break;
       if (!status[0] && !status[2]) unsettled++;
@@ -277,12 +302,12 @@ class eb_test_sets_settle_gate extends eb_test_sets;
     // begun with it are discarded, every installed bit clears, and a gate starts there
     install_by_command();
     find_install_orbit(8, "before the limits commit");
-    read_learning();
+    read_counts();
     discards_before = discards_read;
     write_limits(3, 4, 6);
     commit();
     at_crossing(8);
-    read_learning();
+    read_counts();
     require(discards_read == discards_before + 2, $sformatf(
             "DISCARD_COUNT %0d after a limits commit at the end of an install orbit, %0d before",
             discards_read, discards_before));
@@ -297,12 +322,12 @@ class eb_test_sets_settle_gate extends eb_test_sets;
     // and no gate before the next, settled, boundary
     install_by_command();
     find_install_orbit(8, "before the pattern commit");
-    read_learning();
+    read_counts();
     discards_before = discards_read;
     write_pattern(10, 7);
     commit();
     at_crossing(8);
-    read_learning();
+    read_counts();
     require(discards_read == discards_before + 2, $sformatf(
             "DISCARD_COUNT %0d after a pattern commit with a limit at the end of an install orbit, %0d before",
             discards_read, discards_before));
@@ -321,13 +346,13 @@ class eb_test_sets_settle_gate extends eb_test_sets;
     at_crossing(8);
     install_by_command();
     find_install_orbit(8, "before the pattern commit without limits");
-    read_learning();
+    read_counts();
     discards_before = discards_read;
     installs_before = installs_read;
     write_pattern(10, 8);
     commit();
     at_crossing(8);
-    read_learning();
+    read_counts();
     require(discards_read == discards_before, $sformatf(
             "DISCARD_COUNT %0d after a pattern commit with every limit zero, %0d before",
             discards_read, discards_before));
@@ -336,7 +361,7 @@ class eb_test_sets_settle_gate extends eb_test_sets;
             installs_read, installs_before));
     expect_installed(installed_channel, 1, "after a pattern commit with every limit zero");
     read_status(status);
-    watch_orbits(2, watched);
+    watch(2, watched);
     learn(0, 1);
     pulses_and_accepts(3, 12);
   endtask
@@ -423,8 +448,7 @@ class eb_test_sets_ring_overwrite extends eb_test_sets;
     write_pattern(10, 8);
     write_limits(2, 4, 6);
     commit();
-    next_boundary();
-    run_crossings(knobs.orbit_length);
+    boundaries(3);
 
     // central crossings over a whole train and its gap
     repeat (14) begin
@@ -438,6 +462,7 @@ class eb_test_sets_ring_overwrite extends eb_test_sets;
     env.write(REG_READOUT_CONFIG, 32'd5 | (32'd2 << 4) | (32'(LATENCY) << 8) | (32'd1 << 16));
     commit();
     next_boundary();
+    run_crossings(LATENCY + 8);
     repeat (12) begin
       accept();
       run_crossings(2);
@@ -465,7 +490,7 @@ class eb_test_sets_ring_overwrite extends eb_test_sets;
     wait_stream_idle(3000);
 
     at_crossing(8);
-    read_learning();
+    read_counts();
     read_bunch(first_channel);
     drain();
     check_events();
