@@ -14,8 +14,9 @@ class eb_test_sets extends eb_test_bunch;
     setup();
     body();
     require(tracker.verdict() == "", tracker.verdict());
-    $display("%s: %0d crossings of the testbench positions compared with the model, %0d differ; %s",
-             name, tracker.crossings_compared, tracker.disagreements,
+    $display("%s: %0d reads checked (%0d of BUNCH, %0d of LEARN_STATUS while idle), %0d crossings of the testbench positions compared with the model, %0d differ; %s",
+             name, checked_reads, bunch_reads_checked, idle_status_checked,
+             tracker.crossings_compared, tracker.disagreements,
              missing == "" ? "every requirement of the test met so far" : {
                "requirement not met: ", missing
              });
@@ -376,6 +377,7 @@ class eb_test_sets_ring_overwrite extends eb_test_sets;
   int suppressed_empty;
   int data_lost;
   int lost_after_intact;
+  int overwritten_after_copy;
 
   function new(eb_env env);
     super.new(env, "sets_ring_overwrite", 40);
@@ -435,8 +437,13 @@ class eb_test_sets_ring_overwrite extends eb_test_sets;
         if (previous != null && !previous.beats[1][33] && !previous.beats[1][37])
           lost_after_intact++;
       end else if (!empty && record.beats.size() > 3) begin
+        longint first_seq = tracker.seq_at_cycle(record.first_cycle);
+        int overwriting = tracker.set_of(central + 128);
         $display("%s: event %0d with records, set %0d, oldest row %0d crossings old at its first beat",
-                 name, number, field, tracker.seq_at_cycle(record.first_cycle) - (central - 2));
+                 name, number, field, first_seq - (central - 2));
+        // the central row was written again, by a crossing of another set, before the header left
+        if (first_seq > central + 128 && overwriting >= 0 && overwriting != expected)
+          overwritten_after_copy++;
       end
       previous = record;
     end
@@ -494,15 +501,17 @@ class eb_test_sets_ring_overwrite extends eb_test_sets;
     read_bunch(first_channel);
     drain();
     check_events();
-    $display("%s: %0d events checked, records with sets 0 1 2 3: %0d %0d %0d %0d, %0d zero-suppressed without records, %0d data lost, %0d of them right after an event with records",
+    $display("%s: %0d events checked, records with sets 0 1 2 3: %0d %0d %0d %0d, %0d zero-suppressed without records, %0d data lost, %0d of them right after an event with records, %0d left after their central row was written again by another set",
              name, events_checked, sets_seen[0], sets_seen[1], sets_seen[2], sets_seen[3],
-             suppressed_empty, data_lost, lost_after_intact);
+             suppressed_empty, data_lost, lost_after_intact, overwritten_after_copy);
     foreach (sets_seen[k])
       require(sets_seen[k] > 0, $sformatf("no event with records had set %0d", k));
     require(suppressed_empty >= 3, $sformatf(
             "%0d zero-suppressed events without records", suppressed_empty));
     require(data_lost > 0, "no event lost its window while the stream was held");
     require(lost_after_intact > 0, "no data-lost event followed one with records");
+    require(overwritten_after_copy > 0,
+            "no event left after its central row was written again by a crossing of another set");
   endtask
 endclass
 
