@@ -88,6 +88,7 @@ TOP_TESTS += reset_pulse
 TOP_TESTS += bunch_learn bunch_renumber bunch_length bunch_setup bunch_taint bunch_table_meet \
   bunch_reset bunch_table_fill bunch_first_orbit
 TOP_TESTS += sets_random sets_limits_commit sets_pattern_commit sets_reset_train sets_realign_train
+TOP_TESTS += sets_setup_installed sets_settle_gate sets_ring_overwrite
 
 $(call sim_build, tb_small, tb, $(TB_FILES), -GNUM_SLICES=4)
 $(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)
@@ -132,6 +133,7 @@ $(TARGET_PULSES)/pulse_info.txt: dv/scripts/pulses.py
 	@$(PYTHON) dv/scripts/pulses.py --out $(@D) --steps-per-ns 40 --length-ns 500 --seed $(SIM_SEED) > /dev/null
 
 TARGET_TESTS := latency throughput efficiency_unsat efficiency_sat cycle_counts efficiency_bunch
+TARGET_TESTS += efficiency_sets_unsat efficiency_sets_sat
 $(foreach test,$(TARGET_TESTS),$(call sim_test, $(test)_small, tb_small, +TEST=$(test) $(TARGET_ARGS), $(TARGET_PULSES)/pulse_info.txt))
 $(foreach test,$(TARGET_TESTS),$(call sim_test, $(test)_large, tb_large, +TEST=$(test) $(TARGET_ARGS), $(TARGET_PULSES)/pulse_info.txt))
 test.throughput_small.timeout := 900
