@@ -123,7 +123,11 @@ class eb_test_sets extends eb_test_base;
       set_crossings[set]++;
       if (position == 255) deep_crossings++;
       if (eb_model_crossing_of(env.sb.model, x) == 0 && position > 1) wrapped_trains++;
-      if (target_changes && previous >= 0 && previous != set && x - 1 - last_target >= 3 * event_crossings) begin
+      // every other change of set, so the accepts spread over the kinds of change
+      if (target_changes && previous >= 0 && previous != set &&
+          x - 1 - last_target >= 3 * event_crossings && $urandom_range(
+              0, 1
+          ) == 0) begin
         aim(x - 1);
         aim(x);
         aim(x + 1);
@@ -339,9 +343,26 @@ class eb_test_sets extends eb_test_base;
     ) < p);
   endtask
 
+  // orbits of traffic, each followed by accepts of the latest crossings of sets 1 to 3
   task orbits(int n);
-    run_crossings(n * knobs.orbit_length);
+    repeat (n) begin
+      run_crossings(knobs.orbit_length);
+      aim_each_set();
+    end
   endtask
+
+  // a crossing up to 30 back can still be the central crossing of an accept
+  function void aim_each_set();
+    longint now = eb_model_seq(env.sb.model);
+    for (int k = 1; k < 4; k++) begin
+      for (longint x = now; x > now - 30 && x >= 0; x--) begin
+        if (eb_model_set_of(env.sb.model, x) == k) begin
+          aim(x);
+          break;
+        end
+      end
+    end
+  endfunction
 
   // Register map of the sets: the shadow values, and the words that answer SLVERR
   task set_registers();
