@@ -84,6 +84,15 @@ Requirement identifiers
    * - FN-BC-04
      - software access of the table: address, increment and wrap, byte strobes,
        SLVERR, 32-cycle response, install command, writes meeting on one word
+   * - FN-CS-01
+     - coefficient sets: train positions across wraps, pattern commits, BCRs and
+       reset, the set map with limits zero, equal and out of order, four sets
+       per channel, the set of the central crossing in the event header
+   * - FN-CS-02
+     - commits of the limits, the set coefficients and the pattern, the mixed
+       crossings around them, the restart of the positions and the setup
+       change for the correction, the settled flag, the set-block registers
+       and their SLVERR words
    * - PF-01
      - latency: ET no later than 8 crossings after its peak sample's input word
    * - PF-02
@@ -395,6 +404,39 @@ Test cases
      - ``bunch_learn`` on the small build with the model's dump of the learned
        table, which ``dv/scripts/learn_crosscheck.py`` recomputes with NumPy
      - FN-BC-02
+   * - ``sets_random``
+     - random orbit length and trains of random length, trains through crossing
+       0, a pattern without gaps long enough to reach position 255, random
+       limits (zero, equal, out of order, near 255), four distinct random sets
+       per channel, pulses and accepts, commits of the limits, the pattern and
+       the sets alone and together, and the set-block registers with their
+       SLVERR words and byte strobes
+     - FN-CS-01, FN-CS-02
+   * - ``sets_limits_commit``
+     - limits commits inside a train that runs through crossing 0, alone and
+       with new coefficients of every set, to zero, to equal limits, to the
+       limits in force, and out of order; accepts on the crossings around each
+       boundary
+     - FN-CS-02
+   * - ``sets_pattern_commit``
+     - pattern commits with crossing 0 inside a train, the same pattern written
+       again, limits to zero and a pattern commit under them, then both
+       together, with learning on three channels and its status read
+     - FN-CS-02, FN-BC-03
+   * - ``sets_reset_train``
+     - resets of four cycles and of one cycle inside a train, then limits at
+       150, 200 and 250 over the climb of the positions from 1 after reset,
+       which the testbench also checks in the model
+     - FN-CS-01, FN-RS-01
+   * - ``sets_realign_train``
+     - realigning BCRs from inside a train into a filled and into an empty
+       crossing 0, with learning on three channels and its status read
+     - FN-CS-01, FN-BC-03, FN-TM-01
+   * - ``sets_crosscheck`` (script)
+     - the model's train positions, sets and settled flags against the rules
+       worked out in ``dv/scripts/sets_crosscheck.py`` over random patterns,
+       limits, commits, realignments, orbit lengths and resets
+     - FN-CS-01, FN-CS-02
 
 The skew sweep with the collision assertion (R4) and the bunch-pattern cases
 (R3) run in the ``align`` and ``timing`` unit tests, and the top-level tests
