@@ -457,6 +457,14 @@ the model checked none of the register bits that it reads, when no
 orbit must then read 0), or when the installs, discards or frames that it was
 written for did not happen.
 
+The sets tests aim accepts at the crossings around every commit boundary and
+realignment, at every other change of set and at the latest crossing of each
+set in every orbit, so the result words of mixed crossings are compared in
+events as well as in frames. A sets test fails when a set from 1 to 3 was never
+used, when no event with records had a central crossing of each of them, or
+when the commits, trains and realignments that it was written for did not
+happen where it wanted them.
+
 On every edge of every top-level test the testbench checks the ports against
 the reset timing of the interface. AWREADY, WREADY, ARREADY, BVALID, RVALID and
 TVALID must be low while ``rst_n`` or a stage of the reset tree is low, and the
