@@ -1620,6 +1620,12 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
           "%0d crossings of pulse windows had no result in the noise-free model", unknown_windows
       );
     else if (tracker.verdict() != "") failure = tracker.verdict();
+    else if (eb_model_stat(clean.model, STAT_WRITES) != env.sb.stat(STAT_WRITES))
+      failure = $sformatf(
+          "the noise-free model took %0d writes, the block %0d",
+          eb_model_stat(clean.model, STAT_WRITES),
+          env.sb.stat(STAT_WRITES)
+      );
     else if (clean.marker_errors != 0)
       failure = $sformatf(
           "the noise-free lanes lost step with the front end (%0d marker differences)",

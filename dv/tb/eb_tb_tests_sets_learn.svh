@@ -70,11 +70,11 @@ class eb_test_sets extends eb_test_bunch;
     for (int x = 0; x < knobs.orbit_length; x++) table_write(value);
   endtask
 
-  // LEARN_STATUS with collecting (0), install orbit (1) and settled (2) checked by the model;
+  // LEARN_STATUS checked in full by the model: collecting, install orbit, settled, channel, orbit;
   // status is the value that the model expects
   task read_status(output bit [31:0] status);
     bit [31:0] value;
-    read_checked(REG_LEARN_STATUS, value, 32'h7);
+    read_checked(REG_LEARN_STATUS, value, 32'h0FFF_FF07);
     status = env.sb.last_expected;
     $display("%s @%0d: LEARN_STATUS %08x, model %08x (collecting %0d, install orbit %0d, settled %0d, channel %0d, orbit %0d)",
              name, env.cycle, value, status, status[0], status[1], status[2], status[15:8],
