@@ -18,23 +18,23 @@ endfunction
 // Train position and set of every crossing, from the pattern and limits that the test wrote
 // and the commits and crossing starts of the model. It also keeps the crossing of every accept.
 class eb_set_tracker;
-  eb_env            env;
-  bit     [   31:0] pattern_shadow [128];
-  bit     [   31:0] pattern_active [128];
-  int               limits_shadow  [  3];
-  int               limits_active  [  3];
-  int               position;
-  longint           last_seq;
-  longint           commits_seen;
-  longint           ring_seq       [4096];
-  int               ring_position  [4096];
-  int               ring_set       [4096];
-  int               ring_crossing  [4096];
-  longint           ring_t0        [4096];
-  longint           accept_seq     [   $];
-  bit               running;
-  longint           crossings_compared;
-  longint           disagreements;
+  eb_env         env;
+  bit     [31:0] pattern_shadow     [ 128];
+  bit     [31:0] pattern_active     [ 128];
+  int            limits_shadow      [   3];
+  int            limits_active      [   3];
+  int            position;
+  longint        last_seq;
+  longint        commits_seen;
+  longint        ring_seq           [4096];
+  int            ring_position      [4096];
+  int            ring_set           [4096];
+  int            ring_crossing      [4096];
+  longint        ring_t0            [4096];
+  longint        accept_seq         [   $];
+  bit            running;
+  longint        crossings_compared;
+  longint        disagreements;
 
   function new(eb_env env);
     this.env = env;
@@ -81,9 +81,9 @@ class eb_set_tracker;
       longint commits = eb_model_stat(env.sb.model, STAT_COMMITS);
       bit empty;
       if (commits != commits_seen) begin
-        commits_seen = commits;
+        commits_seen   = commits;
         pattern_active = pattern_shadow;
-        limits_active = limits_shadow;
+        limits_active  = limits_shadow;
       end
       empty = pattern_active[(crossing>>5)&127][crossing&31];
       position = empty ? 0 : (position >= 255 ? 255 : position + 1);
@@ -108,15 +108,23 @@ class eb_set_tracker;
     if (model_position == ring_position[slot(seq)] && model_set == ring_set[slot(seq)]) return;
     disagreements++;
     if (disagreements <= 10)
-      $display($sformatf(
-                  "crossing seq %0d (crossing %0d): position %0d set %0d by the testbench, position %0d set %0d by the model",
-                  seq,
-                  ring_crossing[slot(seq)],
-                  ring_position[slot(seq)],
-                  ring_set[slot(seq)],
-                  model_position,
-                  model_set
-                  ));
+      $display(
+          $sformatf(
+              "crossing seq %0d (crossing %0d): position %0d set %0d by the testbench, position %0d set %0d by the model",
+              seq,
+              ring_crossing[slot(
+                  seq
+              )],
+              ring_position[slot(
+                  seq
+              )],
+              ring_set[slot(
+                  seq
+              )],
+              model_position,
+              model_set
+          )
+      );
   endfunction
 
   // empty when the testbench and the model agree on every crossing they both know
@@ -179,7 +187,7 @@ endclass
 class eb_clean_model;
   eb_env         env;
   chandle        model;
-  bit     [15:0] history     [16] [16];
+  bit     [15:0] history       [16][16];
   bit            aw_seen;
   bit            w_seen;
   bit     [15:0] aw_addr;
@@ -233,11 +241,11 @@ class eb_clean_model;
         eb_lane_driver lane = env.fe.lanes[s];
         bit [15:0] word;
         word[13:0] = 14'(raw(s, env.fe.phase, env.fe.seq));
-        word[14] = lane.markers && env.fe.crossing == 0 && env.fe.phase == 0;
-        word[15] = ^word[14:0];
+        word[14]   = lane.markers && env.fe.crossing == 0 && env.fe.phase == 0;
+        word[15]   = ^word[14:0];
         if (lane.lost) word = '0;
         for (int i = 15; i > 0; i--) history[s][i] = history[s][i-1];
-        history[s][0] = word;
+        history[s][0]   = word;
         lanes[16*s+:16] = history[s][lane.skew];
         if (lanes[16*s+14] !== env.port.lane_data[16*s+14]) marker_errors++;
       end

@@ -1319,25 +1319,25 @@ endclass
 
 class eb_test_efficiency_sets extends eb_test_efficiency;
   // set 0 comes from the settings file, the others have its energy scale at the same drop
-  int            set_coefficients[4][5] = '{
+  int set_coefficients[4][5] = '{
       '{163, 376, 508, 185, -56},
       '{199, 362, 479, 235, 0},
       '{0, 380, 511, 310, 0},
       '{-100, 420, 511, 333, -160}
   };
-  int            limits          [   3] = '{5, 11, 17};
-  int            train_length           = 26;
-  int            train_gap              = 6;
-  int            same_sets;
+  int limits[3] = '{5, 11, 17};
+  int train_length = 26;
+  int train_gap = 6;
+  int same_sets;
   eb_set_tracker tracker;
   eb_clean_model clean;
-  eb_set_score   info            [   $];
-  longint        unknown_windows;
+  eb_set_score info[$];
+  longint unknown_windows;
 
   function new(eb_env env, string name);
     super.new(env, name);
     saturated = name == "efficiency_sets_sat";
-    spacing = saturated ? 20 : 16;
+    spacing   = saturated ? 20 : 16;
     if (saturated) begin
       population_size = '{20000, 10000};
       population_name = '{
@@ -1380,12 +1380,18 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
     if (same_sets) for (int k = 1; k < 4; k++) set_coefficients[k] = set_coefficients[0];
     for (int g = 0; g < channels; g++) begin
       for (int k = 1; k < 4; k++) begin
-        void'(env.axil.post_write(set_address(g, k, SET_WORD_COEF01),
-                                  32'(set_coefficients[k][0] & 'h3FF) |
-                                  (32'(set_coefficients[k][1] & 'h3FF) << 16)));
-        void'(env.axil.post_write(set_address(g, k, SET_WORD_COEF23),
-                                  32'(set_coefficients[k][2] & 'h3FF) |
-                                  (32'(set_coefficients[k][3] & 'h3FF) << 16)));
+        void'(env.axil.post_write(
+            set_address(
+                g, k, SET_WORD_COEF01
+            ),
+            32'(set_coefficients[k][0] & 'h3FF) | (32'(set_coefficients[k][1] & 'h3FF) << 16)
+        ));
+        void'(env.axil.post_write(
+            set_address(
+                g, k, SET_WORD_COEF23
+            ),
+            32'(set_coefficients[k][2] & 'h3FF) | (32'(set_coefficients[k][3] & 'h3FF) << 16)
+        ));
         t = env.axil.post_write(set_address(g, k, SET_WORD_COEF4),
                                 32'(set_coefficients[k][4] & 'h3FF));
       end
@@ -1399,12 +1405,21 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
     word = limits_word(limits[0], limits[1], limits[2]);
     env.write(REG_SET_LIMITS, word);
     tracker.limits_written(word);
-    $display("%s: orbit %0d crossings, trains of %0d crossings with gaps of %0d, limits %0d %0d %0d",
-             name, knobs.orbit_length, train_length, train_gap, limits[0], limits[1], limits[2]);
+    $display(
+        "%s: orbit %0d crossings, trains of %0d crossings with gaps of %0d, limits %0d %0d %0d",
+        name, knobs.orbit_length, train_length, train_gap, limits[0], limits[1], limits[2]);
     for (int k = 0; k < 4; k++)
-      $display("%s: set %0d coefficients %0d %0d %0d %0d %0d, drop %0d", name, k,
-               set_coefficients[k][0], set_coefficients[k][1], set_coefficients[k][2],
-               set_coefficients[k][3], set_coefficients[k][4], env.fe.drop);
+      $display(
+          "%s: set %0d coefficients %0d %0d %0d %0d %0d, drop %0d",
+          name,
+          k,
+          set_coefficients[k][0],
+          set_coefficients[k][1],
+          set_coefficients[k][2],
+          set_coefficients[k][3],
+          set_coefficients[k][4],
+          env.fe.drop
+      );
   endtask
 
   virtual function void frame_seen(longint seq);
@@ -1423,7 +1438,7 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
     int          count = 0;
     bit          hit = 0;
     bit          time_hit = 0;
-    longint      clean_ids[$];
+    longint      clean_ids     [$];
     eb_set_score s = new;
     s.time_right = p.right;
     for (longint x = p.window_low; x <= p.window_high; x++) begin
@@ -1432,10 +1447,9 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
       else if (id == 1) clean_ids.push_back(x);
     end
     s.clean = "";
-    foreach (clean_ids[i])
-      s.clean = {s.clean, i == 0 ? "" : ",", $sformatf("%0d", clean_ids[i])};
+    foreach (clean_ids[i]) s.clean = {s.clean, i == 0 ? "" : ",", $sformatf("%0d", clean_ids[i])};
     if (s.clean == "") s.clean = "none";
-    s.defined = clean_ids.size() == 1;
+    s.defined  = clean_ids.size() == 1;
     s.multiple = clean_ids.size() > 1;
     if (clean_ids.size() != 0) p.right = clean_ids[0];
 
@@ -1463,8 +1477,12 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
       count++;
       if (x == p.right) hit = 1;
       if (x == s.time_right) time_hit = 1;
-      p.assigned = {p.assigned, p.assigned == "" ? "" : ",", x >= p.right ? "+" : "", $sformatf(
-                    "%0d", x - p.right)};
+      p.assigned = {
+        p.assigned,
+        p.assigned == "" ? "" : ",",
+        x >= p.right ? "+" : "",
+        $sformatf("%0d", x - p.right)
+      };
     end
     if (p.assigned == "") p.assigned = "none";
     p.good = s.defined && count == 1 && hit;
@@ -1563,8 +1581,9 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
         "%s: %0d pulses scored, one every %0d crossings on each of %0d channels, pedestal %0d, noise sigma %0d counts, saturation at amplitude %0d, %0d frames decoded, %0d identifications outside every pulse window, %0d writes mirrored to the noise-free model",
         name, scored.size(), spacing, channels, knobs.pedestal, NOISE_SIGMA, saturation,
         frames_decoded, stray_ids, clean.writes);
-    $display("%s: right crossings in set 0, 1, 2, 3: %0d, %0d, %0d, %0d; %0d pulses next to a set change",
-             name, by_set[0], by_set[1], by_set[2], by_set[3], near_total);
+    $display(
+        "%s: right crossings in set 0, 1, 2, 3: %0d, %0d, %0d, %0d; %0d pulses next to a set change",
+        name, by_set[0], by_set[1], by_set[2], by_set[3], near_total);
     for (int population = 0; population < 2; population++) begin
       string rate = percent(good[population], total[population]);
       $display("%s: %s: %s (%0d of %0d)", name, population_name[population], rate,
@@ -1573,7 +1592,7 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
       $display("  next to a set change: %s", share(population, 0, 1));
       $display("  away from set changes: %s", share(population, 0, 0));
       for (int k = 0; k < 4; k++)
-        $display("  right crossing in set %0d: %s", k, share(population, 1, k));
+      $display("  right crossing in set %0d: %s", k, share(population, 1, k));
       $display("  against the crossing nearest the pulse maximum (printed only): %s", share(
                population, 2, 0));
       $display("  the reference model on the same noisy input (printed only): %s", share(
@@ -1597,9 +1616,8 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
         $display(
             "  miss channel %0d: amplitude %0d (%0.2f %s), phase %0.2f ns, expected %0d (noise-free %s, nearest %0d), assigned %s, sets %s%s",
             p.channel, p.amplitude, amplitude_unit(p.amplitude), unit,
-            real'(p.phase_steps) / env.fe.steps_per_ns, p.right, info[i].clean,
-            info[i].time_right, p.assigned, info[i].sets, info[i].near_change ?
-            ", next to a set change" : "");
+            real'(p.phase_steps) / env.fe.steps_per_ns, p.right, info[i].clean, info[i].time_right,
+            p.assigned, info[i].sets, info[i].near_change ? ", next to a set change" : "");
       end
     end
     efficiency = total[0] == 0 ? 0.0 : real'(good[0]) / real'(total[0]);
@@ -1623,8 +1641,12 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
     else if (eb_model_stat(clean.model, STAT_WRITES) != env.sb.stat(STAT_WRITES))
       failure = $sformatf(
           "the noise-free model took %0d writes, the block %0d",
-          eb_model_stat(clean.model, STAT_WRITES),
-          env.sb.stat(STAT_WRITES)
+          eb_model_stat(
+              clean.model, STAT_WRITES
+          ),
+          env.sb.stat(
+              STAT_WRITES
+          )
       );
     else if (clean.marker_errors != 0)
       failure = $sformatf(

@@ -14,12 +14,11 @@ class eb_test_sets extends eb_test_bunch;
     setup();
     body();
     require(tracker.verdict() == "", tracker.verdict());
-    $display("%s: %0d reads checked (%0d of BUNCH, %0d of LEARN_STATUS while idle), %0d crossings of the testbench positions compared with the model, %0d differ; %s",
-             name, checked_reads, bunch_reads_checked, idle_status_checked,
-             tracker.crossings_compared, tracker.disagreements,
-             missing == "" ? "every requirement of the test met so far" : {
-               "requirement not met: ", missing
-             });
+    $display(
+        "%s: %0d reads checked (%0d of BUNCH, %0d of LEARN_STATUS while idle), %0d crossings of the testbench positions compared with the model, %0d differ; %s",
+        name, checked_reads, bunch_reads_checked, idle_status_checked, tracker.crossings_compared,
+        tracker.disagreements,
+        missing == "" ? "every requirement of the test met so far" : {"requirement not met: ", missing});
     finish_bunch();
   endtask
 
@@ -76,9 +75,10 @@ class eb_test_sets extends eb_test_bunch;
     bit [31:0] value;
     read_checked(REG_LEARN_STATUS, value, 32'h0FFF_FF07);
     status = env.sb.last_expected;
-    $display("%s @%0d: LEARN_STATUS %08x, model %08x (collecting %0d, install orbit %0d, settled %0d, channel %0d, orbit %0d)",
-             name, env.cycle, value, status, status[0], status[1], status[2], status[15:8],
-             status[27:16]);
+    $display(
+        "%s @%0d: LEARN_STATUS %08x, model %08x (collecting %0d, install orbit %0d, settled %0d, channel %0d, orbit %0d)",
+        name, env.cycle, value, status, status[0], status[1], status[2], status[15:8],
+        status[27:16]);
   endtask
 
   // BUNCH of channel g with its installed bit checked; the model must expect the given bit
@@ -140,10 +140,10 @@ class eb_test_sets_setup_installed extends eb_test_sets;
   endfunction
 
   virtual task body();
-    int        watched[$] = '{target, learner};
+    int        watched         [$] = '{target, learner};
     int        discards_before;
     int        installs_before;
-    int        a[5];
+    int        a               [5];
     bit [31:0] status;
 
     // trains and limits in force before any install, sets 1 to 3 on both channels
@@ -181,7 +181,9 @@ class eb_test_sets_setup_installed extends eb_test_sets;
     read_counts();
     require(discards_read == discards_before, $sformatf(
             "DISCARD_COUNT %0d after a set commit on a channel that does not learn, %0d before",
-            discards_read, discards_before));
+            discards_read,
+            discards_before
+            ));
     watch(3, watched);
     require(installs_read > installs_before, $sformatf(
             "INSTALL_COUNT %0d: the learning channel did not install", installs_read));
@@ -218,7 +220,9 @@ class eb_test_sets_setup_installed extends eb_test_sets;
     read_counts();
     require(discards_read > discards_before, $sformatf(
             "DISCARD_COUNT %0d after a set commit on the learning channel in mid-gate, %0d before",
-            discards_read, discards_before));
+            discards_read,
+            discards_before
+            ));
     watch(1, watched);
     learn(0, 1);
     pulses_and_accepts(3, 12);
@@ -250,7 +254,7 @@ class eb_test_sets_settle_gate extends eb_test_sets;
     int        discards_before;
     int        installs_before;
     int        unsettled;
-    int        watched[$] = '{5, 17, 33, 50};
+    int        watched         [$] = '{5, 17, 33, 50};
 
     write_pattern(10, 8);
     write_limits(2, 4, 6);
@@ -270,16 +274,18 @@ class eb_test_sets_settle_gate extends eb_test_sets;
     realign(20);
     at_crossing(8);
     read_status(status);
-    require(!status[0] && !status[2], $sformatf(
-            "LEARN_STATUS %08x expected by the model after a realigning BCR: a gate or settled",
-            status));
+    require(
+        !status[0] && !status[2], $sformatf(
+        "LEARN_STATUS %08x expected by the model after a realigning BCR: a gate or settled", status
+        ));
     read_counts();
     require(discards_read > discards_before, "the realigning BCR discarded no gate");
     at_crossing(8);
     read_status(status);
-    require(status[0] && status[2], $sformatf(
-            "LEARN_STATUS %08x expected by the model one orbit after the BCR: no settled gate",
-            status));
+    require(
+        status[0] && status[2], $sformatf(
+        "LEARN_STATUS %08x expected by the model one orbit after the BCR: no settled gate", status
+        ));
     mark_first_install();
 
     // no empty crossing: the positions climb for 255 crossings before a gate may start
@@ -296,7 +302,9 @@ class eb_test_sets_settle_gate extends eb_test_sets;
     end
     require(unsettled >= 6 && status[0] && status[2], $sformatf(
             "%0d orbits without a gate and unsettled after a pattern without empty crossings, then LEARN_STATUS %08x",
-            unsettled, status));
+            unsettled,
+            status
+            ));
     accept();
 
     // a limits commit at the boundary that ends an install orbit: the install and the gate
@@ -311,7 +319,9 @@ class eb_test_sets_settle_gate extends eb_test_sets;
     read_counts();
     require(discards_read == discards_before + 2, $sformatf(
             "DISCARD_COUNT %0d after a limits commit at the end of an install orbit, %0d before",
-            discards_read, discards_before));
+            discards_read,
+            discards_before
+            ));
     expect_installed(installed_channel, 0, "after a limits commit");
     read_bunch(watched);
     read_status(status);
@@ -331,7 +341,9 @@ class eb_test_sets_settle_gate extends eb_test_sets;
     read_counts();
     require(discards_read == discards_before + 2, $sformatf(
             "DISCARD_COUNT %0d after a pattern commit with a limit at the end of an install orbit, %0d before",
-            discards_read, discards_before));
+            discards_read,
+            discards_before
+            ));
     expect_installed(installed_channel, 0, "after a pattern commit with a limit");
     read_status(status);
     require(!status[0] && !status[2], $sformatf(
@@ -356,10 +368,14 @@ class eb_test_sets_settle_gate extends eb_test_sets;
     read_counts();
     require(discards_read == discards_before, $sformatf(
             "DISCARD_COUNT %0d after a pattern commit with every limit zero, %0d before",
-            discards_read, discards_before));
+            discards_read,
+            discards_before
+            ));
     require(installs_read == installs_before + 1, $sformatf(
             "INSTALL_COUNT %0d after a pattern commit with every limit zero ended an install orbit, %0d before",
-            installs_read, installs_before));
+            installs_read,
+            installs_before
+            ));
     expect_installed(installed_channel, 1, "after a pattern commit with every limit zero");
     read_status(status);
     watch(2, watched);
@@ -397,21 +413,20 @@ class eb_test_sets_ring_overwrite extends eb_test_sets;
   function void check_events();
     eb_event_record previous;
     while (env.events.events.size() != 0) begin
-      eb_event_record record = env.events.events.pop_front();
-      bit     [63:0] first = record.beats[0];
-      bit     [63:0] second = record.beats[1];
-      bit     [ 7:0] flags = second[39:32];
-      int            number = int'(first[39:16]);
-      int            field = int'(second[29:28]);
-      int            expected;
-      longint        central;
-      bit            empty = flags[5];
+      eb_event_record        record = env.events.events.pop_front();
+      bit             [63:0] first = record.beats[0];
+      bit             [63:0] second = record.beats[1];
+      bit             [ 7:0] flags = second[39:32];
+      int                    number = int'(first[39:16]);
+      int                    field = int'(second[29:28]);
+      int                    expected;
+      longint                central;
+      bit                    empty = flags[5];
       if (number >= tracker.accept_seq.size()) begin
-        env.sb.error($sformatf("event %0d", number), "an accept tracked by the testbench",
-                     "none");
+        env.sb.error($sformatf("event %0d", number), "an accept tracked by the testbench", "none");
         continue;
       end
-      central = tracker.accept_seq[number] - LATENCY;
+      central  = tracker.accept_seq[number] - LATENCY;
       expected = empty ? 0 : tracker.set_of(central);
       events_checked++;
       if (expected < 0)
@@ -432,15 +447,16 @@ class eb_test_sets_ring_overwrite extends eb_test_sets;
       if (flags[1]) begin
         longint first_seq = tracker.seq_at_cycle(record.first_cycle);
         data_lost++;
-        $display("%s: event %0d data lost, oldest row %0d crossings old at its first beat",
-                 name, number, first_seq - (central - 2));
+        $display("%s: event %0d data lost, oldest row %0d crossings old at its first beat", name,
+                 number, first_seq - (central - 2));
         if (previous != null && !previous.beats[1][33] && !previous.beats[1][37])
           lost_after_intact++;
       end else if (!empty && record.beats.size() > 3) begin
         longint first_seq = tracker.seq_at_cycle(record.first_cycle);
         int overwriting = tracker.set_of(central + 128);
-        $display("%s: event %0d with records, set %0d, oldest row %0d crossings old at its first beat",
-                 name, number, field, first_seq - (central - 2));
+        $display(
+            "%s: event %0d with records, set %0d, oldest row %0d crossings old at its first beat",
+            name, number, field, first_seq - (central - 2));
         // the central row was written again, by a crossing of another set, before the header left
         if (first_seq > central + 128 && overwriting >= 0 && overwriting != expected)
           overwritten_after_copy++;
@@ -501,9 +517,10 @@ class eb_test_sets_ring_overwrite extends eb_test_sets;
     read_bunch(first_channel);
     drain();
     check_events();
-    $display("%s: %0d events checked, records with sets 0 1 2 3: %0d %0d %0d %0d, %0d zero-suppressed without records, %0d data lost, %0d of them right after an event with records, %0d left after their central row was written again by another set",
-             name, events_checked, sets_seen[0], sets_seen[1], sets_seen[2], sets_seen[3],
-             suppressed_empty, data_lost, lost_after_intact, overwritten_after_copy);
+    $display(
+        "%s: %0d events checked, records with sets 0 1 2 3: %0d %0d %0d %0d, %0d zero-suppressed without records, %0d data lost, %0d of them right after an event with records, %0d left after their central row was written again by another set",
+        name, events_checked, sets_seen[0], sets_seen[1], sets_seen[2], sets_seen[3],
+        suppressed_empty, data_lost, lost_after_intact, overwritten_after_copy);
     foreach (sets_seen[k])
       require(sets_seen[k] > 0, $sformatf("no event with records had set %0d", k));
     require(suppressed_empty >= 3, $sformatf(
