@@ -1,7 +1,7 @@
 // Coefficient sets: installed bits and learning around set coefficients, the settled flag and
 // the set map, and the set field of events next to overwritten pipeline rows
 
-class eb_test_sets extends eb_test_bunch;
+class eb_test_sets_learn extends eb_test_bunch;
   eb_set_tracker tracker;
 
   function new(eb_env env, string name, int orbit_length);
@@ -128,7 +128,7 @@ endclass
 
 // R22: a commit of sets 1 to 3 alone on a channel that is installed and applying, while another
 // channel learns
-class eb_test_sets_setup_installed extends eb_test_sets;
+class eb_test_sets_setup_installed extends eb_test_sets_learn;
   int target = 8;
   int learner = 23;
   int table_value = -1500;
@@ -232,7 +232,7 @@ endclass
 // R20: with a nonzero limit a gate starts only where the positions are settled. A realigning
 // BCR, a pattern without empty crossings, a limits commit and pattern commits with and without
 // a limit, each against LEARN_STATUS, the counters and the installed bits
-class eb_test_sets_settle_gate extends eb_test_sets;
+class eb_test_sets_settle_gate extends eb_test_sets_learn;
   int installed_channel = 50;
 
   function new(eb_env env);
@@ -386,7 +386,7 @@ endclass
 
 // The set field of event headers: central crossings in every set, zero-suppressed events
 // without records, and a stalled stream that lets the windows of queued accepts be overwritten
-class eb_test_sets_ring_overwrite extends eb_test_sets;
+class eb_test_sets_ring_overwrite extends eb_test_sets_learn;
   localparam int LATENCY = 40;
   int events_checked;
   int sets_seen[4];
