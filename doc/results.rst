@@ -457,15 +457,14 @@ Implementation
 --------------
 
 ``make synth`` synthesizes both builds at the ASAP7 slow corner with the RAM
-macros as black boxes. Both rows below come from one ``make synth`` on the RTL
-of release 1.1, with the bunch-position correction (``eb_bunch_ped`` in every
-slice and ``eb_bunch_learn`` once per chip). An earlier ``make synth``, before
-the boundary fix of ``eb_bunch_ped`` and the version change, met with 2.5 ps
-(large) and 2.6 ps (small), and the worst paths named below are from that
-run. In the last run the worst paths were the stage-4 adds of the filter
-(``corrected01_reg``, 17.6 ps, large) and ``sum234_reg`` (3.3 ps, small). The area includes the macros. Each
-fakeram7_2048x39 takes 3,387 um², so the 162 tables of the large build take
-548,690 um² and the 42 of the small build 142,253 um².
+macros as black boxes. Both rows below come from one ``make SYNTH_THREADS=4
+synth`` on the RTL with the coefficient sets (four sets of coefficients in every
+filter, the train position and set in ``eb_timing``, the set ring of the
+readout and the split register file). Both builds met the clock at the first
+attempt, with no change to the RTL. The large build took 672 s and the small
+one 184 s. The area includes the macros. Each fakeram7_2048x39 takes
+3,387 um², so the 162 tables of the large build take 548,690 um² and the 42
+of the small build 142,253 um².
 
 .. list-table::
    :header-rows: 1
@@ -476,55 +475,68 @@ fakeram7_2048x39 takes 3,387 um², so the 162 tables of the large build take
      - Macros
      - Setup slack at 1,667 ps
    * - large
-     - 830,660 (230,909)
-     - 731,797 um²
+     - 1,166,277 (304,361)
+     - 776,428 um²
      - 162 fakeram7_2048x39, 8 fakeram7_256x256, 1 fakeram7_256x32,
        176 fakeregfile_128x64
-     - 17.6 ps (met), estimate of the layout by synthesis
+     - 2.1 ps (met), estimate of the layout by synthesis
    * - small
-     - 248,367 (71,147)
-     - 194,292 um²
+     - 351,184 (89,951)
+     - 206,672 um²
      - 42 fakeram7_2048x39, 2 fakeram7_256x256, 1 fakeram7_256x32,
        44 fakeregfile_128x64
-     - 3.3 ps (met), same estimate
+     - 36.5 ps (met), same estimate
 
-The correction adds 160 fakeram7_2048x39 to the large build (ten in each of
-16 slices) and 40 to the small one, and the learning engine two more in each.
-The other macros are those of the release. Less its tables, the large build
-has 183,587 um², against 175,884 um² in the release.
+The sets add no macro. Every filter keeps a shadow and an active copy of 60
+entries of five coefficients (6,000 bits of flip-flops, against 1,500 with a
+single set), so the large build has 73,452 registers more than release 1.1 and
+the small one 18,804. Less its tables, the large build has 227,738 um² and the
+small one 64,419 um², against 183,587 um² and 52,039 um² in release 1.1.
 
 Synthesis trades area against every path until it is just met, so most
 builds end within a few picoseconds of the clock and the worst path is the
-one that was hardest to bring there. In the large build that is the
-three-input add of stage 4 in the filter of slice 7
-(``g_tap[4].u_multiply.product_reg`` to ``sum234_reg[24]``, 2.5 ps, and 10.7
-and 26.1 ps into bits 25 and 26), then the same add in slice 13 (60.4 ps), the
-crossing counter into ``s_axil_wready`` (89.9 ps) and ``m_lane_sof``
-(123.5 ps). In the small build it is the calibration multiply of slice 0
-(``slope_3_reg`` to ``high_product_4_reg[21]``, 2.6 ps, and
-``magnitude_3_reg`` to ``low_product_4_reg[21]``, 3.4 ps), then the filter
-total (23.0 ps) and the tag chain into the filter's setup report register
-(23.4 ps). No path of ``eb_bunch_ped`` or ``eb_bunch_learn`` is among the 16
-worst paths of either build, which the estimate lists.
+one that was hardest to bring there. In the large build that is now the set
+compare of the filter in slice 12, from the phase of ``tag_23`` in the tag
+chain to ``set_differs_reg[3]`` (2.1 ps). The phase picks the shadow and the
+active entry of set 3 for the coming channel, one of 15 each, and the two
+50-bit words are compared. Next come the three-input add of stage 4 in the
+filter of slice 5 (``g_tap[4].u_multiply.product_reg`` to ``sum234_reg[24]``,
+2.5 ps, and 10.1 and 13.4 ps into bits 23 and 25), the write ready of the
+register file (``phase_reg`` of ``eb_timing`` through ``write_hold`` to
+``s_axil_wready``, 60.2 ps) and ``m_lane_sof`` (106.8 ps). In the small build
+the worst path is the average of the pedestal in slice 2 (``s2_shift_reg`` to
+``s3_average_reg[21]``, 36.5 ps), then the crossing counter through the
+ready of the bunch-pattern port into ``s_axil_wready`` (41.2 ps), a tap
+multiply of the filter (``tap_coef_reg`` to ``low_product_reg[19]``, 41.2 ps),
+the coefficient write from ``cfg_addr_reg`` of ``eb_regs`` to a shadow entry of
+the filter (48.5 ps) and the filter total (48.9 ps). Of the train position only the paths from
+``rst_n`` into ``fill_set_reg`` (196.2 ps) and ``fill_position_reg``
+(200.4 ps) are listed, both in the large build. The preselection of the filter
+(``preselect_coef_reg``) and the set ring of the readout are not among the
+worst four paths of each kind that the estimate lists for either build.
 
-The release itself needed two attempts. With the reset tree alone the large build missed by
-1 ps on the filter total, then a three-input add of ``sum01_reg``,
-``sum23_reg`` and ``product4_reg``. The fifth product now joins in stage 4, so
-the total is a two-input add, with the same latency and bit-exact results.
+With the bunch-position correction of release 1.1 the worst paths were the
+stage-4 adds of the filter (``corrected01_reg``, 17.6 ps, large) and
+``sum234_reg`` (3.3 ps, small). The release itself needed two attempts. With
+the reset tree alone the large build missed by 1 ps on the filter total, then
+a three-input add of ``sum01_reg``, ``sum23_reg`` and ``product4_reg``. The
+fifth product now joins in stage 4, so the total is a two-input add, with the
+same latency and bit-exact results.
 
-The paths from ``rst_n`` do not limit either build. Its worst endpoints are
-``s_axil_bvalid`` (153.8 ps) and ``s_axil_rvalid`` (159.7 ps) in the large
-build and ``s_axil_rvalid`` (134.0 ps) and the accept entries of ``eb_timing``
-(149.7 ps) in the small build. In the release they were ``m_axis_tvalid``
-(27.4 ps) in the large build and the test-pulse request logic of
-``eb_timing`` (14.2 ps) in the small one. On the
-netlists of the first attempt we also timed every output from the ``rst_n``
-port. Only six outputs were reached (``s_axil_awready``, ``s_axil_wready``,
+The paths from ``rst_n`` do not limit either build. In the estimate its worst
+endpoints are ``s_axil_bvalid`` (139.7 ps) and ``s_axil_rvalid`` (143.3 ps) in
+the large build and ``s_axil_rvalid`` (87.5 ps) and ``m_axis_tvalid``
+(90.3 ps) in the small build. Because ``write_hold`` now takes part in the
+write ready, we timed every output from the ``rst_n`` port on the netlists of
+this run as well, with an ideal clock as for the netlist slack of the summary.
+Only six outputs are reached (``s_axil_awready``, ``s_axil_wready``,
 ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid`` and
-``m_axis_tvalid``), each through the AND gate of the port gate, and the port
-drove 24 pins in the large build and 14 in the small one. No path ran from
-``rst_n`` to the output lanes or through the reset tree to any output. That
-check was not repeated on the release netlists, whose reset logic is the same.
+``m_axis_tvalid``), and the port drives 27 pins in the large build and 14 in
+the small one (24 and 14 in the first attempt of the release). In the small
+build, where we read each of the six paths in full, every one passes the AND
+gate of the port gate. The worst of them is ``s_axil_wready``, with 137.3 ps
+in the large build and 200.0 ps in the small one, then ``s_axil_awready`` with
+193.9 ps and 256.4 ps. No path runs from ``rst_n`` to the output lanes.
 
 Layout
 ~~~~~~
