@@ -22,6 +22,7 @@ module eb_timing_checker (
     input logic                      tp_fire,
     input logic                      commit_now,
     input logic                      commit_holdoff,
+    input logic                      write_hold,
     input logic                      pattern_busy
 );
 
@@ -43,6 +44,11 @@ module eb_timing_checker (
   // verilog_format: on
 
   wire first_bcr = bcr_strobe && !sync;
+
+  // no shadow write may complete in the cycle that decides a commit
+  a_commit_holds_writes :
+  assert property (@(posedge clk) commit_now |-> write_hold)
+  else $error("eb_timing: commit decided while shadow writes are open");
 
   // the phase counts 0 to 14 and only the first BCR moves it
   a_phase_range :
@@ -310,6 +316,7 @@ bind eb_timing eb_timing_checker u_timing_checker (
     .tp_fire       (tp_fire),
     .commit_now    (commit_now),
     .commit_holdoff(holdoff_reg),
+    .write_hold    (write_hold),
     .pattern_busy  (pattern_busy_int)
 );
 
