@@ -62,18 +62,7 @@ module eb_regs_shadow #(
   localparam [5:0] WORD_PLAYBACK_CONFIG = 6'd26;
   localparam [5:0] WORD_SET_LIMITS = 6'd34;
 
-  function [31:0] merge_bytes;
-    input [31:0] old_value;
-    input [31:0] data;
-    input [3:0] strb;
-    integer b;
-    begin
-      merge_bytes = old_value;
-      for (b = 0; b < 4; b = b + 1) begin
-        if (strb[b]) merge_bytes[b*8+:8] = data[b*8+:8];
-      end
-    end
-  endfunction
+  `include "eb_merge_bytes.vh"
 
   // global shadow registers
   reg [`EB_CROSSING_W-1:0] orbit_length_reg;

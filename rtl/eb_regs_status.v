@@ -47,18 +47,7 @@ module eb_regs_status (
   localparam STICKY_PULSES = 5;
   localparam IRQ_SOURCES = 8;
 
-  function [31:0] merge_bytes;
-    input [31:0] old_value;
-    input [31:0] data;
-    input [3:0] strb;
-    integer b;
-    begin
-      merge_bytes = old_value;
-      for (b = 0; b < 4; b = b + 1) begin
-        if (strb[b]) merge_bytes[b*8+:8] = data[b*8+:8];
-      end
-    end
-  endfunction
+  `include "eb_merge_bytes.vh"
 
   // write actions
   wire [4:0] wr_low_bits = wr_req_strb[0] ? wr_req_data[4:0] : 5'd0;

@@ -56,18 +56,7 @@ module eb_regs_table #(
   // LEARN_MASK words 40 to 47 share address bits 7:5
   localparam [2:0] LEARN_MASK_PAGE = 3'b101;
 
-  function [31:0] merge_bytes;
-    input [31:0] old_value;
-    input [31:0] data;
-    input [3:0] strb;
-    integer b;
-    begin
-      merge_bytes = old_value;
-      for (b = 0; b < 4; b = b + 1) begin
-        if (strb[b]) merge_bytes[b*8+:8] = data[b*8+:8];
-      end
-    end
-  endfunction
+  `include "eb_merge_bytes.vh"
 
   // table address, stepped by every completed TABLE_DATA access
   reg [`EB_BUNCH_ADDR_W-1:0] table_x_reg;
