@@ -84,9 +84,12 @@ export PLACE_DENSITY ?= 0.60
 # The age adder of the copy engine in eb_readout starts at a tag port and
 # carries hold buffers for its short bits. The detailed route cost that unit
 # about 40 ps of setup slack after the last repair, at global routing, so it
-# keeps 50 ps in hand there.
+# keeps 50 ps in hand there. The threshold compare of eb_decide in the whole
+# slice starts at the tag port in the same way and missed WC by 30 ps without
+# a margin once the slice held four coefficient sets.
 setup_slack_margin.default := 0
 setup_slack_margin.eb_readout := 50
+setup_slack_margin.eb_slice := 50
 export SETUP_SLACK_MARGIN = $(or $(setup_slack_margin.$(DESIGN_NAME)),$(setup_slack_margin.default))
 
 # The pipeline memory macros of eb_readout get their clock some 230 ps
