@@ -81,6 +81,18 @@ the make rules of the test list, in one ``.ci/run`` of the release RTL.
      - 99.470 % of 20,000 pulses
      - large
      - ``efficiency_sat_large``
+   * - PF-03 efficiency, four coefficient sets
+     - at least 99.5 % of unsaturated pulses in the right crossing, with four
+       sets in use across bunch trains
+     - 99.888 % of 60,000 pulses (small), 99.950 % (large)
+     - small, large
+     - ``efficiency_sets_unsat_small``, ``efficiency_sets_unsat_large``
+   * - PF-04 efficiency, four coefficient sets
+     - at least 99 % of pulses from 1.5 to 50 times saturation in the right
+       crossing, with four sets in use
+     - 99.780 % of 20,000 pulses (small), 99.730 % (large)
+     - small, large
+     - ``efficiency_sets_sat_small``, ``efficiency_sets_sat_large``
 
 Every target is met on both builds, with one reading of PF-01. The latency is
 identical for every channel in crossings (the ET of crossing ``n`` always leaves
@@ -330,6 +342,69 @@ of the same inputs computed with NumPy, with the same rounding. In the last run
 (learning and install, R16 to R19, the table meeting, reset in an install orbit,
 software fill and read-back) pass on both builds; they were also run by hand with
 seeds 3 to 6 on the small build and 3 and 4 on the large, and all passed.
+
+Coefficient sets
+----------------
+
+``efficiency_sets_unsat`` and ``efficiency_sets_sat`` measure PF-03 and PF-04
+with four distinct coefficient sets in use across bunch trains: orbits of 64
+crossings, trains of 26 filled crossings with gaps of 6, and limits 5, 11 and
+17, so that every set is the set of many crossings. Set 0 is the tuned filter
+of ``bcid_settings.rst`` (163, 376, 508, 185, -56) and sets 1 to 3 are a
+matched filter (199, 362, 479, 235, 0), a three-tap filter (0, 380, 511, 310,
+0) and a bipolar filter (-100, 420, 511, 333, -160), all of about the same gain
+at the shared drop of 8. The right crossing of a pulse is the one that a
+noise-free copy of the reference model identifies with the sets actually
+assigned to its crossings (R21). Pulses whose decision window holds a change of
+set are also counted as a bin of their own. The figures come from
+``make test`` on the current RTL (seed 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Build
+     - All pulses
+     - Next to a set change
+     - Test
+   * - PF-03, uniform from 10 sigma to saturation, random phase
+     - small
+     - 99.888 % (59,933 of 60,000)
+     - 99.878 % (28,646 of 28,681)
+     - ``efficiency_sets_unsat_small``
+   * - PF-03, as above
+     - large
+     - 99.950 % (59,970 of 60,000)
+     - 99.954 % (30,714 of 30,728)
+     - ``efficiency_sets_unsat_large``
+   * - PF-04, 1.5 to 50 times saturation, tuned phase with ±5 ns jitter
+     - small
+     - 99.780 % (19,956 of 20,000)
+     - 99.629 % (9,937 of 9,974)
+     - ``efficiency_sets_sat_small``
+   * - PF-04, as above
+     - large
+     - 99.730 % (19,946 of 20,000)
+     - 99.599 % (9,945 of 9,985)
+     - ``efficiency_sets_sat_large``
+
+Both targets are met on both builds. The tests also print figures that are not
+held against a target. For the log-uniform spectrum of PF-03 they are 98.525 %
+(small) and 98.675 % (large), and for PF-04 at random phase 99.390 % and
+99.580 %. Against the crossing nearest the pulse maximum, which is the wrong
+reference for an asymmetric pulse, PF-03 gives 86.025 % and 87.572 % and PF-04
+at the tuned phase 99.235 % and 99.165 %. Note that the noise-free reference
+cannot see a systematic shift that the filter itself makes, so for PF-04 the
+figure against the pulse maximum is the one that would show it. Most PF-04
+misses are a second identification about ten crossings after a large saturated
+pulse, where the tail meets a change to a set of another sum of coefficients.
+
+The directed tests of the feature (``sets_random``, ``sets_limits_commit``,
+``sets_pattern_commit``, ``sets_reset_train``, ``sets_realign_train``,
+``sets_setup_installed``, ``sets_settle_gate`` and ``sets_ring_overwrite``)
+pass on both builds, each comparing every frame and event with the model, and
+``sets_crosscheck`` checks the model's positions, sets and settled flags
+against the rules worked out again in Python.
 
 Cycle counts
 ------------
