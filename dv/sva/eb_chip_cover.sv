@@ -43,7 +43,7 @@ module eb_regs_cover (
     input logic       clk,
     input logic       unit_rst_n,
     input logic       write_waiting,
-    input logic [1:0] write_region,
+    input logic [2:0] write_region,
     input logic       write_held,
     input logic       write_accept,
     input logic       write_writable,
@@ -59,7 +59,11 @@ module eb_regs_cover (
 
   assign rst_n = unit_rst_n && reset_seen;
 
-  localparam logic [1:0] REGION_PATTERN = 2'd3;
+  localparam logic [2:0] REGION_GLOBAL = 3'd0;
+  localparam logic [2:0] REGION_CHANNEL = 3'd2;
+  localparam logic [2:0] REGION_PATTERN = 3'd3;
+  localparam logic [2:0] REGION_TABLE = 3'd4;
+  localparam logic [2:0] REGION_SET = 3'd5;
 
   wire partial = write_strobe != 4'hF && write_strobe != 4'h0;
 
@@ -68,7 +72,11 @@ module eb_regs_cover (
   // writes that take effect with some byte strobes low, by region and strobe
   covergroup partial_strobe_cg;
     region: coverpoint write_region {
-      bins global_register = {2'd0}; bins channel = {2'd2}; bins pattern = {2'd3};
+      bins global_register = {REGION_GLOBAL};
+      bins channel = {REGION_CHANNEL};
+      bins pattern = {REGION_PATTERN};
+      bins table_data = {REGION_TABLE};
+      bins set_block = {REGION_SET};
     }
     strobe: coverpoint write_strobe {
       bins byte0 = {4'b0001};
