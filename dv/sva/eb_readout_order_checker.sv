@@ -38,6 +38,8 @@ module eb_readout_order_checker #(
     input logic [23:0] desc_event,
     input logic [ 7:0] desc_ecr,
     input logic [11:0] desc_crossing,
+    input logic [11:0] desc_central,
+    input logic [ 1:0] desc_set,
     input logic        desc_test_pulse,
     input logic [ 2:0] desc_window,
     input logic [ 2:0] desc_pre,
@@ -121,7 +123,8 @@ module eb_readout_order_checker #(
           desc_crossing != (stamp.run ? 12'h000 : stamp.crossing))
         return 1'b0;
     end
-    return !(desc_overflow && desc_data_lost);
+    return !(desc_overflow && desc_data_lost) && (desc_overflow || desc_count == 16'd1) &&
+        (!(desc_overflow || desc_data_lost) || (desc_central == 12'h000 && desc_set == 2'd0));
   endfunction
 
   always @(posedge clk) begin
@@ -205,6 +208,56 @@ module eb_readout_order_checker #(
         )
     );
 
+  // Central index, set and event count of the descriptors not yet sent,
+  // oldest first, and the events of the oldest already sent
+  typedef struct packed {
+    logic [11:0] central;
+    logic [1:0]  set;
+    logic [15:0] count;
+  } described_t;
+
+  described_t        pushed           [$];
+  described_t        pushed_front_reg;
+  logic              pushed_any_reg;
+  logic       [15:0] front_sent_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pushed.delete();
+      front_sent_reg <= 16'd0;
+    end else begin
+      if (trailer_out && pushed.size() != 0) begin
+        if (front_sent_reg + 16'd1 >= pushed[0].count) begin
+          void'(pushed.pop_front());
+          front_sent_reg <= 16'd0;
+        end else begin
+          front_sent_reg <= front_sent_reg + 16'd1;
+        end
+      end
+      if (desc_push) pushed.push_back('{desc_central, desc_set, desc_count});
+    end
+    pushed_front_reg <= (pushed.size() != 0) ? pushed[0] : '0;
+    pushed_any_reg   <= pushed.size() != 0;
+  end
+
+  a_header1_set :
+  assert property (@(posedge clk) (transfer && beat_reg == 2'd1) |->
+      (pushed_any_reg && m_axis_tdata[29:28] == pushed_front_reg.set &&
+      m_axis_tdata[27:16] == pushed_front_reg.central))
+  else
+    $error(
+        "eb_readout: header beat 1 %h, set %0d and central index %h of its descriptor expected",
+        $sampled(
+            m_axis_tdata
+        ),
+        $sampled(
+            pushed_front_reg.set
+        ),
+        $sampled(
+            pushed_front_reg.central
+        )
+    );
+
   // descriptors between the copy engine and the output stage
   a_descriptor :
   assert property (@(posedge clk) descriptor_ok_reg)
@@ -262,6 +315,8 @@ bind eb_readout eb_readout_order_checker #(
     .desc_event      (desc_event),
     .desc_ecr        (desc_ecr),
     .desc_crossing   (desc_crossing),
+    .desc_central    (desc_central),
+    .desc_set        (desc_set),
     .desc_test_pulse (desc_test_pulse),
     .desc_window     (desc_window),
     .desc_pre        (desc_pre),
