@@ -890,24 +890,99 @@ Verification runs
    * - Make target
      - Result
    * - ``make coverage``
-     - line 100 % (452 of 452), branch 100 % (824 of 824) of the RTL (minimum
-       90 %), and all 42 cover points of the plan hit, none excluded
+     - line 100 % (600 of 600), branch 100 % (1,044 of 1,044) of the RTL
+       (minimum 90 %) with six exclusions, and all 65 cover points of the plan
+       hit, none excluded
    * - ``make formal``
-     - 15 checks pass
+     - 15 checks pass, 7 of them unbounded proofs
    * - ``make mutants``
      - 85 rows: 72 killed, 11 proved equivalent (1 by eqy, 10 by a miter
        proof from reset), 2 waived with their reasons (m19, m65, see below)
 
+The coverage and formal rows come from ``make JOBS=3 coverage`` and ``make
+JOBS=3 formal``, run one after the other on the RTL with the coefficient sets.
+Coverage merged the 79 tests of the small build and the unit tests, all of
+which passed, and its last test ended 523 s after the checks started. The
+large builds, the tests that must fail and the script checks are not counted.
+Five of the exclusions in ``dv/coverage/exclusions.tsv`` are those of release
+1.1, two of them moved to the new lines of their default arms. The sixth is the
+arm of ``set_of`` in ``eb_timing`` for position 0, which the function never
+sees, because the train position of a filled crossing is at least 1 and an
+empty crossing takes set 0 from its empty bit. The seven cover points of
+FN-CS-01 to FN-CS-04 are all hit, the fewest 16 times (a gate start at the
+first settled boundary after a held one). FN-CS-05 and FN-CS-06 have no cover
+point of their own and are measured by their tests. The partial-strobe cover
+of the register file now counts ``TABLE_DATA`` and set-block writes in bins of
+their own, and both are hit.
+
 IV-02 is proved without a bound across the readout in two halves, the accept
-queue and copy engine (``formal.eb_readout_front.prove``, 33 s) and the output
+queue and copy engine (``formal.eb_readout_front.prove``, 19 s) and the output
 stage (``formal.eb_event_out.prove``, 15 s), both by k-induction of depth 1.
-TVALID, TDATA and TLAST holding until TREADY is proved on ``eb_readout``
-itself. The end-to-end properties on ``eb_readout`` are checked to depth 18
-only (152 s), and a picked accept reaches its trailer there in 12 cycles. A
-single proof over the whole readout was tried and gave no answer in 10
-minutes, so it is not part of ``make formal``. The ECR wrap check of the accept
-queue passes since runs check the event number. Times are wall times of one
-``make formal`` run with two checks at a time on a loaded machine.
+The output stage carries the set of each descriptor into header beat 1 of all
+its events, and the front half gives index and set zero to every overflow and
+data-lost descriptor. The readout order checker states both in every
+simulation, with the central index as well. TVALID, TDATA and TLAST holding
+until TREADY is proved on ``eb_readout`` itself. The end-to-end properties on
+``eb_readout`` are checked to depth 18 only (130 s), and a picked accept
+reaches its trailer there in 12 cycles. A single proof over the whole readout
+was tried and gave no answer in 10 minutes, so it is not part of ``make
+formal``. The ECR wrap check of the accept queue passes since runs check the
+event number. No harness instantiates ``eb_fir``, ``eb_timing``, ``eb_regs``
+or ``eb_bunch_learn``, so only the readout harnesses needed the set field, and
+they had it already. Times are wall times of that run, with three checks at a
+time on a loaded machine, and its last check ended after 481 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Kind
+     - Time
+   * - ``eb_decide.prove``
+     - k-induction, depth 4
+     - 5 s
+   * - ``eb_decide.cover``
+     - cover, depth 24
+     - 25 s
+   * - ``eb_accept_queue.bounds``
+     - k-induction, depth 4
+     - 3 s
+   * - ``eb_accept_queue.order_no_reuse``
+     - k-induction, depth 4
+     - 369 s
+   * - ``eb_accept_queue.ecr_wrap``
+     - bounded, depth 280
+     - 24 s
+   * - ``eb_accept_queue.cover``
+     - cover, depth 24
+     - 11 s
+   * - ``eb_readout_front.prove``
+     - k-induction, depth 1
+     - 19 s
+   * - ``eb_readout_front.cover``
+     - cover, depth 30
+     - 145 s
+   * - ``eb_event_out.prove``
+     - k-induction, depth 1
+     - 15 s
+   * - ``eb_event_out.cover``
+     - cover, depth 20
+     - 218 s
+   * - ``eb_readout.stream``
+     - k-induction, depth 2
+     - 5 s
+   * - ``eb_readout.bmc``
+     - bounded, depth 18
+     - 130 s
+   * - ``eb_readout.cover``
+     - cover, depth 18
+     - 71 s
+   * - ``eb_frame.prove``
+     - k-induction, depth 3
+     - 263 s
+   * - ``eb_frame.cover``
+     - cover, depth 80
+     - 90 s
 
 The table holds four draws. The first two had 30 rows each, half in control
 logic. Row m10 of the first draw left the table when its line (the stage-4 sum
