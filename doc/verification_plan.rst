@@ -596,13 +596,14 @@ item of accept order becomes one descriptor:
   ``eb_readout``): every admitted accept reaches exactly one descriptor, in
   accept order, with its own event number, ECR count, crossing (zero for a
   run) and stamped settings, and a run's descriptor counts exactly the accepts
-  that joined it. No descriptor is pushed without an item in flight, and at
+  that joined it. An overflow or data-lost descriptor carries central index
+  and set zero. No descriptor is pushed without an item in flight, and at
   most ``QUEUE_DEPTH + RUN_DEPTH + 1`` items are in flight.
 * ``eb_event_out`` (descriptor FIFO, sequencer and packer): every descriptor
   leaves, in push order, as its count of events, and event ``k`` of a
   descriptor carries the first number plus ``k`` in header beat 0 and the
   trailer, with the ECR count, crossing, settings, overflow and test-pulse
-  flags. No trailer leaves without an event taken, at most 65,537 events are
+  flags, and the descriptor's set in header beat 1. No trailer leaves without an event taken, at most 65,537 events are
   taken and not yet sent, and a trailer always follows two header beats.
 
 The watched accept (or descriptor, and event within it) is picked by the
@@ -621,7 +622,7 @@ TDATA and TLAST hold until TREADY, and a bounded check of depth 18 of the
 end-to-end properties, which only cross-checks the wiring between the halves.
 The simulation checker (``dv/sva/eb_readout_order_checker.sv``) states the
 same properties for every accept and every descriptor, against lists of the
-stamps in flight.
+stamps in flight, and checks the central index of header beat 1 as well.
 
 Mutants
 ~~~~~~~
