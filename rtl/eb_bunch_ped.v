@@ -553,8 +553,7 @@ module eb_bunch_ped #(
   // crossing later brings the next decision at offset 65, before channels 12
   // to 14 of this crossing have chosen their correction.
   reg [CHANNELS-1:0] installed_decided_reg;
-  wire decided_load = tag53_valid_reg && tag53_flags_reg[0] &&
-      (tag53_phase_reg == {PHASE_W{1'b0}});
+  wire decided_load = tag53_valid_reg && tag53_flags_reg[0] && (tag53_phase_reg == {PHASE_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) installed_decided_reg <= {CHANNELS{1'b0}};

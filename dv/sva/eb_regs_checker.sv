@@ -189,8 +189,8 @@ module eb_regs_checker #(
 
   a_write_hold :
   assert property (@(posedge clk) aw_handshake && write_hold |-> !held_write)
-  else $error("eb_regs: shadow write 0x%04x taken while a pending commit holds writes",
-              s_axil_awaddr);
+  else
+    $error("eb_regs: shadow write 0x%04x taken while a pending commit holds writes", s_axil_awaddr);
 
   a_pattern_write_with_request :
   assert property (@(posedge clk)
