@@ -631,20 +631,24 @@ macros in it, so ``eb_timing``, ``eb_align``, ``eb_slice`` and
 ``eb_readout`` show less here). The slacks are those of the
 routed design with extracted parasitics at the slow (WC) and fast (BC)
 corners. Equivalence is that of the routed netlist with the RTL, and reset is
-the gate-level reset run of the synthesized netlist. Every row comes from the
-per-unit targets, run one unit at a time on the RTL with the bunch-position
-correction, for example::
+the gate-level reset run of the synthesized netlist. Every row comes from one
+whole ``make pnr`` run on the RTL with the coefficient sets (commit 0840817),
+which took 34 minutes on four cores on a shared machine, and the table is
+printed from its results by ``syn/layout_table.py``.
 
-    make build/pnr/eb_bunch_ped/layout/result \
-      build/pnr/eb_bunch_ped/equivalence/result build/pnr/eb_bunch_ped/gate/result
-
-All 17 layouts, 17 equivalence checks and 17 reset runs passed, and so did
-the reset run of the small build as a whole (``build/pnr/small/gate/result``),
-whose 64 bits of ``m_axis_tdata`` stay unknown, as an output word may. Each
-layout took 40 s to 75 s on four cores, apart from ``eb_slice`` (133 s) and
-``eb_readout`` (205 s). The whole ``make pnr`` was not run on this RTL. The
-``eb_slice`` row is its second attempt, after the hold margin described in
-Macros of the bunch-position tables.
+Sixteen of the 17 layouts, all 17 equivalence checks and all 17 reset runs
+passed, and so did the reset run of the small build as a whole
+(``build/pnr/small/gate/result``), whose 64 bits of ``m_axis_tdata`` stay
+unknown, as an output word may. ``eb_slice`` routes with no DRC violation and
+meets setup at both corners, but misses hold at BC by 2.8 ps, at the write-data
+pin of a table macro of ``eb_bunch_ped`` (``port_wdata_reg`` of column 1). This
+is the second of two attempts, and the miss stands as a known issue. The first
+attempt, with the settings of release 1.1, missed setup at WC by 30.2 ps on the
+range-threshold compare of ``eb_decide``, which starts at the ``tag_76`` port
+behind eight hold buffers. The second keeps a setup margin of 50 ps in repair
+for the whole slice, which met setup with 42.0 ps and left the hold miss. The
+slice now holds 6,000 coefficient bits in each filter against 1,500 before, so
+its clock tree and its repair are larger than in release 1.1.
 
 .. list-table::
    :header-rows: 1
@@ -659,145 +663,145 @@ Macros of the bunch-position tables.
      - Equivalence
      - Reset
    * - ``eb_timing``
-     - 3,467 (1,049)
-     - 645
-     - 301.1 / 44.4
-     - 413.6 / 7.9
+     - 3,756 (1,086)
+     - 669
+     - 246.7 / 47.1
+     - 385.7 / 10.0
      - 0
      - 0
      - pass
      - pass
    * - ``eb_tag_chain``
-     - 13,487 (4,480)
-     - 2,270
-     - 267.9 / 36.6
-     - 403.3 / 5.5
+     - 15,038 (4,992)
+     - 2,575
+     - 441.8 / 37.6
+     - 483.3 / 8.2
      - 0
      - 0
      - pass
      - pass
    * - ``eb_align``
-     - 1,777 (451)
-     - 299
-     - 427.7 / 22.7
-     - 739.4 / 10.2
+     - 1,762 (451)
+     - 298
+     - 437.1 / 23.5
+     - 748.4 / 11.8
      - 0
      - 0
      - pass
      - pass
    * - ``eb_ped``
-     - 6,447 (1,879)
-     - 1,016
-     - 357.9 / 40.3
-     - 740.7 / 9.0
+     - 6,466 (1,879)
+     - 1,017
+     - 399.0 / 19.4
+     - 757.5 / 8.1
      - 0
      - 0
      - pass
      - pass
    * - ``eb_fir``
-     - 12,008 (3,343)
-     - 1,910
-     - 232.1 / 44.6
-     - 686.2 / 9.3
+     - 30,561 (7,897)
+     - 4,726
+     - 212.9 / 43.1
+     - 680.8 / 8.6
      - 0
      - 0
      - pass
      - pass
    * - ``eb_bunch_ped``
-     - 4,432 (1,208)
-     - 1,222
-     - 261.2 / 56.0
-     - 702.0 / 7.2
+     - 4,433 (1,208)
+     - 1,196
+     - 75.9 / 54.2
+     - 611.4 / 0.9
      - 0
      - 0
      - pass
      - pass
    * - ``eb_peak``
-     - 2,576 (799)
-     - 421
-     - 450.6 / 44.6
-     - 783.9 / 13.6
+     - 2,573 (799)
+     - 418
+     - 322.1 / 45.0
+     - 723.8 / 13.3
      - 0
      - 0
      - pass
      - pass
    * - ``eb_sat``
-     - 4,661 (1,690)
-     - 813
-     - 622.0 / 40.0
-     - 868.1 / 7.9
+     - 4,654 (1,690)
+     - 815
+     - 621.0 / 33.3
+     - 873.6 / 8.1
      - 0
      - 0
      - pass
      - pass
    * - ``eb_decide``
-     - 3,600 (1,105)
-     - 593
-     - 427.2 / 40.8
-     - 767.6 / 13.5
+     - 3,582 (1,105)
+     - 597
+     - 416.4 / 37.6
+     - 768.7 / 13.4
      - 0
      - 0
      - pass
      - pass
    * - ``eb_cal``
-     - 4,738 (1,552)
-     - 789
-     - 230.8 / 31.5
-     - 824.2 / 7.9
+     - 4,743 (1,552)
+     - 793
+     - 282.7 / 37.6
+     - 847.4 / 7.5
      - 0
      - 0
      - pass
      - pass
    * - ``eb_slice``
-     - 41,718 (12,287)
-     - 8,432
-     - 246.5 / 43.7
-     - 678.4 / 13.4
+     - 60,863 (16,841)
+     - 11,643
+     - 42.0 / 32.2
+     - 612.0 / -2.8
      - 0
      - 0
      - pass
      - pass
    * - ``eb_sum``
-     - 1,730 (463)
+     - 1,734 (463)
      - 278
-     - 222.7 / 22.3
-     - 665.8 / 9.9
+     - 255.9 / 21.8
+     - 673.9 / 8.6
      - 0
      - 0
      - pass
      - pass
    * - ``eb_frame``
-     - 4,953 (2,102)
-     - 1,064
-     - 652.2 / 35.1
-     - 866.7 / 5.2
+     - 4,950 (2,102)
+     - 1,056
+     - 669.8 / 35.9
+     - 888.4 / 4.7
      - 0
      - 0
      - pass
      - pass
    * - ``eb_readout``
-     - 37,885 (12,917)
-     - 8,231
-     - 26.5 / 29.6
-     - 631.8 / 10.7
+     - 38,894 (13,211)
+     - 8,414
+     - 108.0 / 37.6
+     - 630.2 / 14.0
      - 0
      - 0
      - pass
      - pass
    * - ``eb_regs``
-     - 9,001 (2,845)
-     - 1,519
-     - 292.5 / 45.8
-     - 407.8 / 9.4
+     - 9,067 (2,871)
+     - 1,540
+     - 311.1 / 43.7
+     - 419.4 / 8.7
      - 0
      - 0
      - pass
      - pass
    * - ``eb_bunch_learn``
-     - 2,097 (576)
-     - 480
-     - 244.0 / 47.4
-     - 733.5 / 10.6
+     - 2,100 (577)
+     - 469
+     - 221.9 / 45.4
+     - 701.3 / 9.6
      - 0
      - 0
      - pass
@@ -1357,15 +1361,26 @@ Known issues
    * - ``eb_reset_tree`` has no mutant row
      - The reset tree came after the first two draws, and the third draw only
        covers the seven files that those draws left without a row.
+   * - ``eb_slice`` misses hold at BC by 2.8 ps
+     - In the whole ``make pnr`` run on the RTL with the coefficient sets the
+       slice misses hold at the fast corner by 2.8 ps at the write-data pin of
+       a table macro, with a hold margin of 15 ps in repair. This was the
+       second of two attempts (the first missed setup at WC by 30.2 ps on the
+       threshold compare of ``eb_decide``, which starts at a tag port), so the
+       miss is listed with its best figure and the coefficient-set work is not
+       marked as a release. Every other unit met both corners in that run.
    * - Thin layout margins
-     - ``eb_slice`` meets hold at BC only with a hold margin of 15 ps in
-       repair (it missed by 3.3 ps with 5 ps), and its setup slack at WC was
-       5.3 ps in one layout and 246.5 ps in the next, of nearly the same
-       netlist.
-       ``eb_frame`` meets hold at BC with 5.2 ps. ``eb_readout`` meets setup
-       at WC with 26.5 ps, and only with a setup margin of 50 ps in repair
-       (it missed by 35.4 ps without it). An RTL change in any of these units
-       can tip them.
+     - In the same run ``eb_bunch_ped`` met hold at BC with 0.9 ps and
+       ``eb_frame`` with 4.7 ps, and ``eb_readout`` still keeps a setup margin
+       of 50 ps in repair. Synthesis met the large build with 2.1 ps on the
+       setup compare of the coefficient sets in ``eb_fir``. An RTL change in
+       any of these units can tip them.
+   * - Set of a filter output across the first BCR after reset
+     - The filter takes the set of ``y[n]`` from the tag 30 cycles before
+       ``d[n+2]`` of the channel arrives, which the interface states for the
+       outputs whose samples straddle the first BCR. The model takes the set
+       of crossing ``n`` there, and no test commits a nonzero set map before or
+       at the first BCR, so that case is not compared.
    * - Coverage of the large build
      - ``make coverage`` takes the small build and the unit tests only, because
        the instrumented large-build testbench did not finish compiling in 32
