@@ -111,6 +111,38 @@ DRAWS = [
             "top": {"test": "bunch_length_small", "files": ["rtl/eb_top.v"], "since": "09ec33c"},
         },
     },
+    {
+        "draw": 5,
+        "seed": "eyebright-ppr mutants draw 5",
+        "control": 15,
+        "datapath": 15,
+        "units": {
+            "timing": {"test": "timing", "files": ["rtl/eb_timing.v"], "since": "adedcbf"},
+            "fir": {"test": "fir", "files": ["rtl/eb_fir.v"], "since": "adedcbf"},
+            "readout": {
+                "test": "readout",
+                "files": ["rtl/eb_pipe_mem.v", "rtl/eb_copy_engine.v", "rtl/eb_event_out.v", "rtl/eb_readout.v"],
+                "since": "adedcbf",
+            },
+            "bunch_ped": {"test": "bunch_ped", "files": ["rtl/eb_bunch_ped.v"], "since": "adedcbf"},
+            "learn_engine": {"test": "learn_engine", "files": ["rtl/eb_bunch_learn.v"], "since": "adedcbf"},
+            "regs": {
+                "test": "regs",
+                "files": [
+                    "rtl/eb_regs.v",
+                    "rtl/eb_regs_map.v",
+                    "rtl/eb_regs_shadow.v",
+                    "rtl/eb_regs_status.v",
+                    "rtl/eb_regs_table.v",
+                    "rtl/eb_regs_read.v",
+                ],
+                "since": "adedcbf",
+            },
+            "slice": {"test": "sets_random_small", "files": ["rtl/eb_slice.v"], "since": "adedcbf"},
+            "top": {"test": "sets_random_small", "files": ["rtl/eb_top.v"], "since": "adedcbf"},
+            "reset_tree": {"test": "reset_pulse_small", "files": ["rtl/eb_reset_tree.v"]},
+        },
+    },
 ]
 
 
