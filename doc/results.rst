@@ -909,10 +909,12 @@ minutes, so it is not part of ``make formal``. The ECR wrap check of the accept
 queue passes since runs check the event number. Times are wall times of one
 ``make formal`` run with two checks at a time on a loaded machine.
 
-The table holds four draws. The first two had 30 rows each, half in control
+The table holds five draws. The first two had 30 rows each, half in control
 logic. Row m10 of the first draw left the table when its line (the stage-4 sum
 of the third and fourth filter products) was replaced by the sum of three
-products that let the large build meet the clock. The first draw covers the units whose tests passed first. The second
+products that let the large build meet the clock. Rows m09 and m85 left it
+with the coefficient sets, which replaced their lines (see the fifth draw
+below). The first draw covers the units whose tests passed first. The second
 covers the readout, identification, calibration, spy, playback, slice and top
 files, which hold about as many RTL lines (4,162) as the files of the first
 draw (4,042), so it has the same size. In both, the rows are spread over the
@@ -1153,6 +1155,175 @@ of main changed the unit test of ``eb_bunch_ped`` and, later, the top-level
 testbench and model, so ``bunch_ped`` with m69 to m72 and ``bunch_length_small``
 with m86 ran again after them, with the same outcomes.
 
+The fifth draw covers the coefficient sets and the reset tree. Its units are
+the lines changed since release 1.1 (commit adedcbf) in ``eb_timing``,
+``eb_fir``, the readout files (``eb_pipe_mem``, ``eb_copy_engine``,
+``eb_event_out`` and ``eb_readout``), ``eb_bunch_ped``, ``eb_bunch_learn``,
+``eb_slice`` and ``eb_top``, the register file, and ``eb_reset_tree`` whole.
+The register file was split into ``eb_regs`` and five ``eb_regs_*`` files for
+the feature. The new files did not exist at adedcbf, so all their lines count
+as changed, although most of them are moved code. That gives the register file
+348 of the 467 candidate lines, and with the usual spread it gets 19 of the 30
+rows. ``eb_readout`` and ``eb_slice`` have no candidate line among their
+changes (port connections and declarations), so they have no row, and the only
+candidate among the changed lines of ``eb_bunch_ped`` is the one that reads
+the restart bit of the tag. We drew 30 rows, 15 of them in control logic. Each row runs the unit test
+of its file. The top's row runs ``sets_random_small``, and the reset tree's row
+runs ``reset_pulse_small``, which pulses the reset in traffic and checks that
+the ports stay closed for three cycles. Both tests and the six unit tests
+passed on the unchanged RTL (baseline runs of ``dv/mutants/run.sh``), and all
+30 rows are killed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - File and line
+     - Fault
+     - Outcome
+   * - m87
+     - ``eb_timing`` 161
+     - reset of the pattern-written flag inverted
+     - killed by ``timing`` (settled at a disruption)
+   * - m88
+     - ``eb_timing`` 219
+     - set of the train position under the shadow limits stuck at 0
+     - killed by ``timing`` (set map)
+   * - m89
+     - ``eb_timing`` 220
+     - set of the train position under the active limits stuck at 0
+     - killed by ``timing`` (set map)
+   * - m90
+     - ``eb_fir`` 178
+     - channel of the preselection stuck at 0
+     - killed by ``fir`` (coefficients of the centre set)
+   * - m91
+     - ``eb_fir`` 188
+     - reset of the preselection inverted
+     - killed by ``fir`` (coefficients of the centre set)
+   * - m92
+     - ``eb_fir`` 168
+     - drop field of a coefficient write stuck at 0
+     - killed by ``fir``
+   * - m93
+     - ``eb_copy_engine`` 323
+     - row of the set ring stuck at 0
+     - killed by ``readout`` (set bits of header beat 1)
+   * - m94
+     - ``eb_bunch_ped`` 115
+     - restart bit of the boundary tag stuck at 0
+     - killed by ``bunch_ped``
+   * - m95
+     - ``eb_bunch_learn`` 419
+     - reset of the settled flag inverted
+     - killed by ``learn_engine``
+   * - m96
+     - ``eb_regs`` 478
+     - configuration read strobe high in every cycle without a channel or set
+       write
+     - killed by ``regs``
+   * - m97
+     - ``eb_regs_map`` 86
+     - status words not readable
+     - killed by ``regs``
+   * - m98
+     - ``eb_regs_shadow`` 127
+     - ``BUSY_CONFIG`` write value stuck at 0
+     - killed by ``regs``
+   * - m99
+     - ``eb_regs_shadow`` 151
+     - test-pulse count reset to 65535
+     - killed by ``regs``
+   * - m100
+     - ``eb_regs_status`` 93
+     - ``IRQ_ENABLE`` reset to all ones
+     - killed by ``regs``
+   * - m101
+     - ``eb_regs_status`` 116
+     - clear bit of ``COMMAND`` stuck at 0
+     - killed by ``regs``
+   * - m102
+     - ``eb_regs_status`` 128
+     - ``OVERFLOW_COUNT`` reset and cleared to 1
+     - killed by ``regs``
+   * - m103
+     - ``eb_regs_status`` 131
+     - ``LOST_COUNT`` reset and cleared to 1
+     - killed by ``regs``
+   * - m104
+     - ``eb_regs_table`` 89
+     - crossing of a ``TABLE_ADDR`` write stuck at 0
+     - killed by ``regs``
+   * - m105
+     - ``eb_regs_table`` 138
+     - table request only when a read and a write start together
+     - killed by ``regs`` (its time limit, a table access never ends)
+   * - m106
+     - ``eb_regs_table`` 148
+     - table busy flag never cleared
+     - killed by ``regs`` (its time limit)
+   * - m107
+     - ``eb_regs_shadow`` 112
+     - ``TP_REPEAT`` read word stuck at 0
+     - killed by ``regs``
+   * - m108
+     - ``eb_regs_shadow`` 113
+     - reserved bit of ``RATE_CONFIG`` reads 1
+     - killed by ``regs``
+   * - m109
+     - ``eb_regs_status`` 113
+     - test-pulse bit of ``COMMAND`` stuck at 0
+     - killed by ``regs``
+   * - m110
+     - ``eb_regs_status`` 154
+     - reserved bit of ``IRQ_ENABLE`` reads 1
+     - killed by ``regs``
+   * - m111
+     - ``eb_regs_status`` 156
+     - ``DATA_LOST_COUNT`` reads 0
+     - killed by ``regs``
+   * - m112
+     - ``eb_regs_table`` 78
+     - reserved bit of ``TABLE_ADDR`` reads 1
+     - killed by ``regs``
+   * - m113
+     - ``eb_regs_table`` 214
+     - K of ``LEARN_CONFIG`` stuck at 0 towards the learning engine
+     - killed by ``regs``
+   * - m114
+     - ``eb_regs_read`` 140
+     - read data of the global words stuck at 0
+     - killed by ``regs``
+   * - m115
+     - ``eb_top`` 130
+     - tag at offset 23 stuck at 0
+     - killed by ``sets_random_small`` (filter checker, ``tag_23`` and
+       ``tag_24`` disagree)
+   * - m116
+     - ``eb_reset_tree`` 55
+     - stage 1 of the first unit branch, which drives the port gate, stuck
+       at 0
+     - killed by ``reset_pulse_small`` (reset tree checker, stage 1 delay)
+
+No row survived, so the draw needs no new test, no proof and no waiver. m105
+and m106 are caught only by the time limit of the register testbench, which
+fails the run when a table access does not finish. m115 and m116 are caught by
+the bound checkers of the filter and the reset tree, early in their tests. The reset tree has five candidate lines in datapath and four in
+control, and with its share of the draw it got one row.
+
+The rows of the earlier draws keep the lines they were drawn on. Two of those
+lines are gone since the coefficient sets. m09 reset the active ``a4``
+register of a channel in ``eb_fir``, and the per-channel active registers were
+replaced by the set entries. m85 made the renumber bit of ``eb_timing`` rise at
+every orbit start, and that register became the restart bit, set by a wider
+rule in a new line. ``dv/mutants/run.sh`` reports both as not applicable, and
+both left the table. Every other row of the earlier draws still finds its text
+exactly once in its file, 33 of them at a moved line.
+
+Each row of the draw ran as ``make JOBS=1 build/mutants/mNN/outcome``, three
+at a time, after the table was committed, together with the baseline runs
+``build/mutants/baseline/TEST/outcome`` of its eight tests.
+
 Known issues
 ------------
 
@@ -1198,15 +1369,13 @@ Known issues
        crossing is checked in the ``bunch_ped`` unit test only.
    * - An eqy pass is not trusted alone
      - eqy reported mutant m85 equivalent, and the sharpened ``timing`` test
-       then killed it. The cause in the proof step was not found. m46 is the only
+       then killed it (the row has since left the table with its line). The
+       cause in the proof step was not found. m46 is the only
        row that eqy alone closes, and its reason does not rest on eqy.
    * - Checker rule on abandoned installs in the chip only
      - ``a_no_install_after_clear`` of ``eb_bunch_ped_checker`` runs only in the
        chip testbench, because the unit test starts installs that the learning
        engine never would.
-   * - ``eb_reset_tree`` has no mutant row
-     - The reset tree came after the first two draws, and the third draw only
-       covers the seven files that those draws left without a row.
    * - Thin layout margins
      - ``eb_slice`` meets hold at BC only with a hold margin of 15 ps in
        repair (it missed by 3.3 ps with 5 ps), and its setup slack at WC was
