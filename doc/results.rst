@@ -895,8 +895,10 @@ Verification runs
    * - ``make formal``
      - 15 checks pass
    * - ``make mutants``
-     - 85 rows: 72 killed, 11 proved equivalent (1 by eqy, 10 by a miter
-       proof from reset), 2 waived with their reasons (m19, m65, see below)
+     - 85 rows of the first four draws: 72 killed, 11 proved equivalent (1 by
+       eqy, 10 by a miter proof from reset), 2 waived with their reasons (m19,
+       m65, see below). The fifth draw was run row by row (see below), and the
+       table now holds 113 rows
 
 IV-02 is proved without a bound across the readout in two halves, the accept
 queue and copy engine (``formal.eb_readout_front.prove``, 33 s) and the output
@@ -1322,7 +1324,19 @@ exactly once in its file, 33 of them at a moved line.
 
 Each row of the draw ran as ``make JOBS=1 build/mutants/mNN/outcome``, three
 at a time, after the table was committed, together with the baseline runs
-``build/mutants/baseline/TEST/outcome`` of its eight tests.
+``build/mutants/baseline/TEST/outcome`` of its eight tests. We then ran the 39
+earlier rows whose files the feature changed in the same way, with the
+baselines of ``top_smoke_small`` and ``bunch_length_small``. Two were not
+applicable (m09 and m85, above), 35 are killed by their tests as before, and
+the scope proofs of m59 on ``eb_top`` and m77 on ``eb_fir`` pass again. The
+proof of m77 now takes far longer, because the filter holds the coefficients
+of every set. It took 1,172 s of its 1,200 s limit (6 minutes to build the
+miter and 14 for the property engine), with two other rows running beside it.
+The 46 rows in files that the feature did not change were not run again.
+
+The table now holds 113 rows: 100 killed, 11 proved equivalent (1 by eqy, 10
+by a miter proof from reset) and 2 waived (m19, m65). For the rows that were
+not run again, these are the outcomes of the run of the fourth draw.
 
 Known issues
 ------------
