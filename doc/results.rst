@@ -1169,8 +1169,8 @@ as changed, although most of them are moved code. That gives the register file
 rows. ``eb_readout`` and ``eb_slice`` have no candidate line among their
 changes (port connections and declarations), so they have no row, and the only
 candidate among the changed lines of ``eb_bunch_ped`` is the one that reads
-the restart bit of the tag. We drew 30 rows, 15 of them in control logic. Each row runs the unit test
-of its file. The top's row runs ``sets_random_small``, and the reset tree's row
+the restart bit of the tag. We drew 30 rows, 15 of them in control logic.
+Each row runs the unit test of its file. The top's row runs ``sets_random_small``, and the reset tree's row
 runs ``reset_pulse_small``, which pulses the reset in traffic and checks that
 the ports stay closed for three cycles. Both tests and the six unit tests
 passed on the unchanged RTL (baseline runs of ``dv/mutants/run.sh``), and all
@@ -1310,8 +1310,9 @@ passed on the unchanged RTL (baseline runs of ``dv/mutants/run.sh``), and all
 No row survived, so the draw needs no new test, no proof and no waiver. m105
 and m106 are caught only by the time limit of the register testbench, which
 fails the run when a table access does not finish. m115 and m116 are caught by
-the bound checkers of the filter and the reset tree, early in their tests. The reset tree has five candidate lines in datapath and four in
-control, and with its share of the draw it got one row.
+the bound checkers of the filter and the reset tree, early in their tests.
+The reset tree has five candidate lines in datapath and four in control, and
+with its share of the draw it got one row.
 
 The rows of the earlier draws keep the lines they were drawn on. Two of those
 lines are gone since the coefficient sets. m09 reset the active ``a4``
