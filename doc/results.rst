@@ -1335,7 +1335,7 @@ of every set. It took 1,172 s of its 1,200 s limit (6 minutes to build the
 miter and 14 for the property engine), with two other rows running beside it.
 Of the 46 rows in files that the feature did not change, the scope rows m48
 to m51 and m66 ran again, because their proofs run on ``eb_top``, which it did
-change, and all five pass (1 to 4 minutes each with the test). The other 41
+change, and all five pass (2 to 4 minutes each with the test). The other 41
 were not run again.
 
 The table now holds 113 rows: 100 killed, 11 proved equivalent (1 by eqy, 10
