@@ -1486,7 +1486,8 @@ applicable (m09 and m85, above), 35 are killed by their tests as before, and
 the scope proofs of m59 on ``eb_top`` and m77 on ``eb_fir`` pass again. The
 proof of m77 now takes far longer, because the filter holds the coefficients
 of every set. It took 1,172 s of its 1,200 s limit (6 minutes to build the
-miter and 14 for the property engine), with two other rows running beside it.
+miter and 14 for the property engine), with two other rows running beside it,
+so the limit of a scope proof in ``dv/mutants/run.sh`` is now 2,400 s.
 Of the 46 rows in files that the feature did not change, the scope rows m48
 to m51 and m66 ran again, because their proofs run on ``eb_top``, which it did
 change, and all five pass (2 to 4 minutes each with the test). The other 41

@@ -14,7 +14,7 @@ build_jobs=${MUTANT_SIM_BUILD_JOBS:-1}
 eqy_timeout=${MUTANT_EQY_TIMEOUT:-300}
 eqy_jobs=${MUTANT_EQY_JOBS:-4}
 proof_timeout=${MUTANT_PROOF_TIMEOUT:-900}
-scope_timeout=${MUTANT_SCOPE_TIMEOUT:-1200}
+scope_timeout=${MUTANT_SCOPE_TIMEOUT:-2400}
 max_waivers=2
 
 row_of() {
