@@ -8,7 +8,9 @@ samples and results for every Level-1 accept.
 
 Release 1.1, which adds the per-bunch-position pedestal correction to
 release 1.0. The ID register reads version 1.1 (major 1, minor 1), and the
-`registers` test checks it.
+`registers` test checks it. Since release 1.1 the block also switches
+coefficient sets by bunch-train position (below); that work is not yet a
+release, for the reason given under Known issues.
 
 ```
  s_lane_data (16 lanes x 16 bit)
@@ -21,6 +23,7 @@ release 1.0. The ID register reads version 1.1 (major 1, minor 1), and the
  |                                     |           ^           |
  |                  eb_peak, eb_sat -> eb_decide --+           |
  |  eb_bunch_ped: correction table, into eb_fir's clip        |
+ |  eb_fir: four coefficient sets, chosen by the tag's set    |
  |  eb_spy (sample or result words)                           |
  +---+-----------------------------+-------------------------+
      | sample words (offset 24)    | result words, tower ET (offset 79)
@@ -30,7 +33,8 @@ release 1.0. The ID register reads version 1.1 (major 1, minor 1), and the
   pipeline memory, accept queue, copy engine,
   derandomizer, zero suppression -> m_axis_* (64 bit), busy
 
- eb_timing: counters, BCR/ECR, commit, bunch pattern, test pulses, accepts
+ eb_timing: counters, BCR/ECR, commit, bunch pattern, test pulses, accepts,
+            train position and coefficient set of every crossing
  eb_tag_chain: timing tag delayed to every stage
  eb_regs: AXI4-Lite (s_axil_*), configuration bus, status, rate meters, irq
  eb_bunch_learn: learns the correction tables, one channel at a time
@@ -59,6 +63,13 @@ release 1.0. The ID register reads version 1.1 (major 1, minor 1), and the
   orbit boundary, and discards a gate on a crossing-number restart, a setup
   change, a masked, test-pulse or played-back sample, or a cleared learn bit.
   Software reads and writes the tables through TABLE_ADDR and TABLE_DATA.
+- Coefficient sets switched by bunch-train position: four sets of the five
+  filter coefficients per channel, and a set map (SET_LIMITS) that gives every
+  crossing a set from its train position (0 for an empty crossing, else one
+  more than the crossing before, up to 255). The readout event header (format
+  version 2) carries the set of the central crossing. The learning engine
+  starts a gate only where the positions repeat from orbit to orbit, and a new
+  set map, or a pattern commit under one, restarts the correction tables.
 - A reset tree of two register stages per unit. `rst_n` reaches only the
   tree and the gates that close the transfer ports while a reset passes, and
   the output lanes, `busy`, `irq` and `tp_fire` leave from registers.
@@ -107,24 +118,30 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Efficiency, unsaturated | at least 99.5 % | 99.945 % (small), 99.918 % (large) | `make test` (`efficiency_unsat_*`) |
 | Efficiency, unsaturated, train baseline | at least 99.5 % | with the learned correction 99.932 % (small), 99.933 % (large); without it 87.907 % and 88.578 % | `make test` (`efficiency_bunch_*`) |
 | Efficiency, saturated | at least 99 % | 99.485 % (small), 99.470 % (large) | `make test` (`efficiency_sat_*`) |
-| Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds (large 17.6 ps, small 3.3 ps); all 17 units laid out one by one with the per-unit targets of `make pnr` (the whole `make pnr` not run on this RTL), routed with no DRC violation and met at both corners (worst 26.5 ps setup at WC in `eb_readout`, 5.2 ps hold at BC in `eb_frame`), each proved equal to its RTL, every reset run passing | `make synth`, `make pnr` |
-| Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 58 of 58 cover points hit (five line and branch exclusions, each with its reason) | `make coverage` |
+| Efficiency, unsaturated, four coefficient sets across trains | at least 99.5 % | 99.888 % (small), 99.950 % (large) | `make test` (`efficiency_sets_unsat_*`) |
+| Efficiency, saturated, four coefficient sets across trains | at least 99 % | 99.780 % (small), 99.730 % (large) | `make test` (`efficiency_sets_sat_*`) |
+| Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds (large 2.1 ps, small 36.5 ps); one whole `make pnr` run: 16 of 17 units routed with no DRC violation and met at both corners, `eb_slice` routed with no DRC violation and met setup (42.0 ps at WC) but missed hold at BC by 2.8 ps at a table macro pin (second attempt, listed below); all 17 proved equal to their RTL, every reset run passing | `make synth`, `make pnr` |
+| Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 65 of 65 cover points hit (six line and branch exclusions, each with its reason) | `make coverage` |
 | Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved; the readout order without a bound in two halves that meet at the descriptor FIFO; 15 checks pass | `make formal` |
-| Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 85 rows in four draws: 72 killed, 11 proved equivalent, 2 waived | `make mutants` |
+| Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 113 rows in five draws: 100 killed, 11 proved equivalent, 2 waived | `make mutants` |
 
 ## Known issues
 
 The full list, with reasons, is in `doc/results.rst` (Known issues). None of
-them is a failing test, a hang, data corruption or a missing feature. In short:
-the latency is identical for every channel in crossings but not in cycles (95
-to 115, fixed per channel); an accept is lost, and counted, only past the
-specification's overflow limit of 64 waiting runs; some status timing is left
-open by the interface, so the model accepts a window there; windows of 1 and 2
-samples without zero suppression leave at under one beat per cycle; the layout
-margins of `eb_slice`, `eb_frame` and `eb_readout` are thin; coverage is
-measured on the small build; the new reset tree has no mutant row yet;
-mutant row m65 is the second waived row; a software table write and the
-learning status have windows in which the model accepts either value; an eqy
-pass is not trusted alone. The
-block is laid out unit by unit from one config and SDC, because the small build
-is far past 40,000 cells.
+them is a failing test, a hang or data corruption. The one that keeps the
+coefficient sets from being a release: in the whole layout run `eb_slice`
+misses hold at the fast corner by 2.8 ps at the write-data pin of a table
+macro, after two attempts. In short, the others: the latency is identical for
+every channel in crossings but not in cycles (95 to 115, fixed per channel);
+an accept is lost, and counted, only past the specification's overflow limit
+of 64 waiting runs; some status timing is left open by the interface, so the
+model accepts a window there; windows of 1 and 2 samples without zero
+suppression leave at under one beat per cycle; the layout margins of
+`eb_bunch_ped`, `eb_frame` and `eb_readout` and the synthesis margin of the
+large build are thin; coverage is measured on the small build; mutant row m65
+is the second waived row; a software table write and the learning status have
+windows in which the model accepts either value; an eqy pass is not trusted
+alone; the set of a filter output whose samples straddle the first BCR after
+reset is specified but not compared by a test. The block is laid out unit by
+unit from one config and SDC, because the small build is far past 40,000
+cells.
