@@ -880,20 +880,22 @@ Commit and configuration timing
 Configuration that shapes the data (everything marked *shadow* in the register
 map) is written to shadow copies. A write of 1 to ``COMMIT.request`` sets the
 pending flag. At the next crossing 0 after the request (the orbit boundary,
-crossing ``B``) the commit takes effect and the pending flag clears. A request
-in the last cycle of an orbit (phase 14 of the last crossing) commits at the
-boundary that follows in the next cycle.
+crossing ``B``) the commit takes effect and the pending flag clears. A
+``COMMIT`` write whose handshake completes in phase 13 of the last crossing of
+an orbit commits at the boundary two cycles later. No such write completes in
+phase 14 (see below).
 
 While the commit passes through the pipeline, in cycles ``T0(B)`` to
 ``T0(B) + 127``, writes to shadow registers, to ``COMMIT`` and to the bunch
 pattern are held off: the write handshake is not completed (AWREADY and WREADY
-stay low) until then. ``COMMIT.holdoff`` reads 1 in that time. While a commit
-is pending (from the cycle after the ``COMMIT`` write handshake until the
-commit takes effect), writes to shadow registers and to ``COMMIT`` are also
-held off in phase 14 of every crossing, and in every cycle before the first BCR
-after reset, so that no such write completes in the cycle in which the commit
-is decided. A write that completes in phase 13 of the last crossing of an
-orbit, or earlier, belongs to the commit at the boundary that follows. Reads are never
+stay low) until then. ``COMMIT.holdoff`` reads 1 in that time. Writes to
+shadow registers and to ``COMMIT`` are also held off in phase 14 of every
+crossing, and, while a commit is pending, in every cycle before the first BCR
+after reset, so that no such write completes in the cycle in which a commit is
+decided. A write that completes in phase 13 of the last crossing of an orbit,
+or earlier, belongs to the commit at the boundary that follows. A ``COMMIT``
+write that completes in the cycle of the first BCR after reset commits at the
+boundary after the one that this BCR makes. Reads are never
 held off, except reads of the bunch pattern. Such a read has its address taken
 like any other read (``ARREADY`` does not wait), and its response waits:
 ``RVALID`` rises only after the hold-off, the copy-back and the clear after
@@ -1608,8 +1610,8 @@ Meeting requests
      - the accept belongs to the crossing of that cycle
    * - AXI write during the commit hold-off
      - handshake delayed to the end of the hold-off, then written
-   * - Shadow write in phase 14 while a commit is pending
-     - handshake delayed to a later cycle, after the commit if the commit is
+   * - Shadow or ``COMMIT`` write in phase 14
+     - handshake delayed to a later cycle, after the commit if a commit is
        decided in that cycle
    * - AXI write and read of one address in one cycle
      - the order is free: the read returns the old or the new value

@@ -393,11 +393,11 @@ module eb_timing (
   assign commit_pending = pending_reg;
   assign commit_holdoff = holdoff_reg;
 
-  // A shadow write taken in the cycle of the commit would reach the shadow one
-  // edge after the commit has chosen the set of crossing B and the restart
-  // bit, so with a commit pending writes also wait in phase 14, and before the
-  // first BCR, which may come in any phase, in every cycle.
-  assign write_hold = holdoff_reg || (commit_wanted && (phase_last || !sync_reg));
+  // A shadow or COMMIT write acts one edge after its handshake, so one taken in
+  // phase 14 would miss a commit decided in that cycle. Such writes therefore
+  // wait in every phase 14, and, with a commit pending before the first BCR,
+  // which may come in any phase, in every cycle.
+  assign write_hold = holdoff_reg || phase_last || (commit_wanted && !sync_reg);
   assign pattern_busy = pattern_busy_int;
   assign phase_error = phase_error_reg;
   assign crossing_error = crossing_error_reg;

@@ -1541,11 +1541,11 @@ static void check_holdoff(eb_model *m, uint32_t addr, const char *what) {
         mismatch(m, "write of %s at 0x%04x completed %lld cycles after the commit boundary, inside "
                     "the hold-off (expected the handshake held until T0(B)+128)",
                  what, addr, (long long)(m->cycle - m->holdoff_from));
-    /* with a commit pending, writes also wait in phase 14 and before the first BCR */
-    if (m->commit_pending && (m->phase == PHASES - 1 || !m->synchronized))
-        mismatch(m, "write of %s at 0x%04x completed in phase %d while a commit is pending%s "
-                    "(expected the handshake held)",
-                 what, addr, m->phase, m->synchronized ? "" : ", before the first BCR");
+    /* writes also wait in every phase 14, and before the first BCR while a commit is pending */
+    if (m->phase == PHASES - 1 || (m->commit_pending && !m->synchronized))
+        mismatch(m, "write of %s at 0x%04x completed in phase %d%s (expected the handshake held)",
+                 what, addr, m->phase,
+                 m->phase == PHASES - 1 ? "" : " before the first BCR while a commit is pending");
 }
 
 /* hold-off, copy-back and clear after reset */
