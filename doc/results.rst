@@ -1563,6 +1563,11 @@ Known issues
        of 50 ps in repair. Synthesis met the large build with 2.1 ps on the
        setup compare of the coefficient sets in ``eb_fir``. An RTL change in
        any of these units can tip them.
+   * - A ``COMMIT`` write in the cycle of the first BCR
+     - The interface says that such a commit waits for the boundary after the
+       one that this BCR makes, as the registered request of the RTL does. No
+       test writes ``COMMIT`` in that cycle, so the model's handling of it is
+       not compared.
    * - Set of a filter output across the first BCR after reset
      - The filter takes the set of ``y[n]`` from the tag 30 cycles before
        ``d[n+2]`` of the channel arrives, which the interface states for the
