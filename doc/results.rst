@@ -634,7 +634,11 @@ corners. Equivalence is that of the routed netlist with the RTL, and reset is
 the gate-level reset run of the synthesized netlist. Every row comes from one
 whole ``make pnr`` run on the RTL with the coefficient sets (commit 0840817),
 which took 34 minutes on four cores on a shared machine, and the table is
-printed from its results by ``syn/layout_table.py``.
+printed from its results by ``syn/layout_table.py``. The write hold-off of
+``eb_timing`` changed after that run (writes now wait in every phase 14), so
+``eb_timing`` and ``eb_regs`` were laid out again with their equivalence and
+reset runs on the final RTL (commit 3ef6695), and the ``eb_timing`` row is
+that of the second run. No other unit changed.
 
 Sixteen of the 17 layouts, all 17 equivalence checks and all 17 reset runs
 passed, and so did the reset run of the small build as a whole
@@ -663,10 +667,10 @@ its clock tree and its repair are larger than in release 1.1.
      - Equivalence
      - Reset
    * - ``eb_timing``
-     - 3,756 (1,086)
-     - 669
-     - 246.7 / 47.1
-     - 385.7 / 10.0
+     - 3,680 (1,086)
+     - 667
+     - 261.9 / 43.8
+     - 397.3 / 9.9
      - 0
      - 0
      - pass
