@@ -539,7 +539,10 @@ readout and the split register file). Both builds met the clock at the first
 attempt, with no change to the RTL. The large build took 672 s and the small
 one 184 s. The area includes the macros. Each fakeram7_2048x39 takes
 3,387 um², so the 162 tables of the large build take 548,690 um² and the 42
-of the small build 142,253 um².
+of the small build 142,253 um². After the write hold-off of ``eb_timing``
+changed, ``make synth`` ran again on the final RTL (commit 3ef6695) and met
+both builds again. The table gives that second run. The paths discussed below
+are those of the first run, except where the second is named.
 
 .. list-table::
    :header-rows: 1
@@ -550,17 +553,17 @@ of the small build 142,253 um².
      - Macros
      - Setup slack at 1,667 ps
    * - large
-     - 1,166,277 (304,361)
-     - 776,428 um²
+     - 1,163,976 (304,361)
+     - 776,363 um²
      - 162 fakeram7_2048x39, 8 fakeram7_256x256, 1 fakeram7_256x32,
        176 fakeregfile_128x64
-     - 2.1 ps (met), estimate of the layout by synthesis
+     - 1.8 ps (met), estimate of the layout by synthesis
    * - small
-     - 351,184 (89,951)
-     - 206,672 um²
+     - 347,048 (89,951)
+     - 206,549 um²
      - 42 fakeram7_2048x39, 2 fakeram7_256x256, 1 fakeram7_256x32,
        44 fakeregfile_128x64
-     - 36.5 ps (met), same estimate
+     - 6.8 ps (met), same estimate
 
 The sets add no macro. Every filter keeps a shadow and an active copy of 60
 entries of five coefficients (6,000 bits of flip-flops, against 1,500 with a
@@ -589,6 +592,10 @@ the filter (48.5 ps) and the filter total (48.9 ps). Of the train position only 
 (200.4 ps) are listed, both in the large build. The preselection of the filter
 (``preselect_coef_reg``) and the set ring of the readout are not among the
 worst four paths of each kind that the estimate lists for either build.
+In the second run the worst paths were the filter total of slice 14
+(``sum234_reg`` to ``total_reg[26]``, 1.8 ps) in the large build and the
+pedestal average of slice 0 (6.8 ps) in the small one, and the write ready
+followed the crossing counter with 41.2 ps (large).
 
 With the bunch-position correction of release 1.1 the worst paths were the
 stage-4 adds of the filter (``corrected01_reg``, 17.6 ps, large) and
@@ -1564,9 +1571,9 @@ Known issues
    * - Thin layout margins
      - In the same run ``eb_bunch_ped`` met hold at BC with 0.9 ps and
        ``eb_frame`` with 4.7 ps, and ``eb_readout`` still keeps a setup margin
-       of 50 ps in repair. Synthesis met the large build with 2.1 ps on the
-       setup compare of the coefficient sets in ``eb_fir``. An RTL change in
-       any of these units can tip them.
+       of 50 ps in repair. Synthesis met the large build with 1.8 ps on the
+       filter total (2.1 ps on the set compare of ``eb_fir`` in the first
+       run). An RTL change in any of these units can tip them.
    * - A ``COMMIT`` write in the cycle of the first BCR
      - The interface says that such a commit waits for the boundary after the
        one that this BCR makes, as the registered request of the RTL does. No

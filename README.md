@@ -120,7 +120,7 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Efficiency, saturated | at least 99 % | 99.485 % (small), 99.470 % (large) | `make test` (`efficiency_sat_*`) |
 | Efficiency, unsaturated, four coefficient sets across trains | at least 99.5 % | 99.888 % (small), 99.950 % (large) | `make test` (`efficiency_sets_unsat_*`) |
 | Efficiency, saturated, four coefficient sets across trains | at least 99 % | 99.780 % (small), 99.730 % (large) | `make test` (`efficiency_sets_sat_*`) |
-| Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds (large 2.1 ps, small 36.5 ps); one whole `make pnr` run: 16 of 17 units routed with no DRC violation and met at both corners, `eb_slice` routed with no DRC violation and met setup (42.0 ps at WC) but missed hold at BC by 2.8 ps at a table macro pin (second attempt, listed below); all 17 proved equal to their RTL, every reset run passing | `make synth`, `make pnr` |
+| Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds (large 1.8 ps, small 6.8 ps); one whole `make pnr` run: 16 of 17 units routed with no DRC violation and met at both corners, `eb_slice` routed with no DRC violation and met setup (42.0 ps at WC) but missed hold at BC by 2.8 ps at a table macro pin (second attempt, listed below); all 17 proved equal to their RTL, every reset run passing | `make synth`, `make pnr` |
 | Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 65 of 65 cover points hit (six line and branch exclusions, each with its reason) | `make coverage` |
 | Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved; the readout order without a bound in two halves that meet at the descriptor FIFO; 15 checks pass | `make formal` |
 | Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 113 rows in five draws: 100 killed, 11 proved equivalent, 2 waived | `make mutants` |
