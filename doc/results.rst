@@ -491,6 +491,17 @@ other work, builds not included:
 CI run time
 ~~~~~~~~~~~
 
+One ``.ci/run`` on a clean clone of the RTL with the coefficient sets (commit
+3ef6695), with an empty ``HOME``, took 2,373 s (39 min 33 s) on this 8-core
+machine and every goal passed: lint 4, test 146, test-second 60, elab 2,
+coverage 79, formal 15 and mutants 113 checks, none failed. The last checks
+of test, mutants and coverage ended 2,211 s, 2,363 s and 1,655 s after the
+checks started. For about the first 25 minutes a synthesis run on three
+threads and two layouts on two cores ran beside it, so this figure is not one
+of a quiet machine. Either way it misses the half hour that the requirements
+aim at, and the known issues list it. The figures below are those of
+release 1.1.
+
 One ``.ci/run`` on a clean clone of release 1.1, with an empty ``HOME``, took
 1,190 s (19 min 50 s) on this 8-core machine with no other work running, and
 every goal passed: lint 4, test 125, test-second 50, elab 2, coverage 69
@@ -1574,6 +1585,12 @@ Known issues
        of 50 ps in repair. Synthesis met the large build with 1.8 ps on the
        filter total (2.1 ps on the set compare of ``eb_fir`` in the first
        run). An RTL change in any of these units can tip them.
+   * - CI run time
+     - The last ``.ci/run`` took 39 min 33 s with other runs on the machine,
+       against the half hour aimed at (release 1.1 took 19 min 50 s alone).
+       The added top-level tests on both builds and the longer filter proof
+       of mutant m77 account for most of the growth; no second attempt was
+       made.
    * - A ``COMMIT`` write in the cycle of the first BCR
      - The interface says that such a commit waits for the boundary after the
        one that this BCR makes, as the registered request of the RTL does. No
