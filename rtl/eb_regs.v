@@ -133,9 +133,9 @@ module eb_regs #(
 
   localparam [7:0] SLICE_COUNT = NUM_SLICES[7:0];
 
-  // release 1.1
+  // release 1.2
   localparam [3:0] VERSION_MAJOR = 4'd1;
-  localparam [3:0] VERSION_MINOR = 4'd1;
+  localparam [3:0] VERSION_MINOR = 4'd2;
 
   localparam [31:0] ID_VALUE = {16'hEB50, SLICE_COUNT, VERSION_MAJOR, VERSION_MINOR};
 
