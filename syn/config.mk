@@ -105,4 +105,16 @@ hold_slack_margin.eb_readout := 15
 hold_slack_margin.eb_bunch_ped := 15
 hold_slack_margin.eb_slice := 15
 export HOLD_SLACK_MARGIN = $(or $(hold_slack_margin.$(DESIGN_NAME)),$(hold_slack_margin.default))
+
+# The router takes the long vertical runs to the table pins on M7 where the
+# global route, on whose estimates hold is repaired, had them on M3, so the
+# slice lost up to 48 ps of hold there at BC and missed by 2.8 ps at wd_in[17]
+# of a table. The slice and eb_bunch_ped, which keep 15 ps above for that
+# reason, repair hold once more on the extracted wires of the detailed route.
+routed_hold_slack_margin.eb_bunch_ped := 5
+routed_hold_slack_margin.eb_slice := 5
+ifneq ($(routed_hold_slack_margin.$(DESIGN_NAME)),)
+export ROUTED_HOLD_SLACK_MARGIN = $(routed_hold_slack_margin.$(DESIGN_NAME))
+export POST_DETAIL_ROUTE_TCL = $(abspath $(SYN_DIR)../tools/route_repair.tcl)
+endif
 export TNS_END_PERCENT = 100
