@@ -3,6 +3,9 @@
 // the word of crossing n, channel c replaces the aligned word at offset 22,
 // taken from position n mod length. The RAM word of channels 4k to 4k+3 is read
 // once, at tag_20 of channel 4k, and its output holds for the other three.
+// Every sample up to the second crossing after the first BCR leaves masked,
+// because the crossing that BCR cuts short would pair later results with
+// the wrong channel for two crossings.
 `include "eb_defs.vh"
 
 module eb_playback #(
@@ -10,7 +13,7 @@ module eb_playback #(
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
-    // only phase, crossing, commit and valid are used from the taps
+    // only phase, crossing, commit, sync and valid are used from the taps
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     `EB_TAG_W-1:0] tag_20,
     input  wire [     `EB_TAG_W-1:0] tag_22,
@@ -205,10 +208,33 @@ module eb_playback #(
     end
   end
 
+  // crossings up to the second after the first BCR, counted at tag_20
+  reg [1:0] starts_reg;
+  reg unsettled_21_reg;
+  reg unsettled_reg;
+
+  wire sync_start = read_start && tag_20[`EB_TAG_SYNC];
+  wire [1:0] starts_needed = sync_start ? 2'd2 : 2'd3;
+  wire unsettled_now = !tag_20[`EB_TAG_SYNC] || (starts_reg < starts_needed);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      starts_reg       <= 2'd0;
+      unsettled_21_reg <= 1'b1;
+      unsettled_reg    <= 1'b1;
+    end else begin
+      if (sync_start && (starts_reg != 2'd3)) begin
+        starts_reg <= starts_reg + 2'd1;
+      end
+      unsettled_21_reg <= unsettled_now;
+      unsettled_reg    <= unsettled_21_reg;
+    end
+  end
+
   // The select is a register, so the aligned word passes one multiplexer on
   // its way into eb_ped and the offset stays 22.
   assign pb_raw  = use_reg ? raw_reg : al_raw;
-  assign pb_mask = use_reg ? mask_reg : al_mask;
+  assign pb_mask = (use_reg ? mask_reg : al_mask) || unsettled_reg;
 
   // played flag, offset 24 beside ped_d of the same sample
   reg played_23_reg;
