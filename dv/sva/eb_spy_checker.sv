@@ -15,7 +15,12 @@ module eb_playback_checker (
     input logic ports_open,
     input logic data_write,
     input logic write_pending,
-    input logic write_blocked
+    input logic write_blocked,
+    input logic [`EB_TAG_W-1:0] tag_22,
+    input logic use_played,
+    input logic played_mask,
+    input logic aligned_mask,
+    input logic sample_mask
 );
 
   // Checks start once the reset has reached the unit. In the chip the ports
@@ -46,6 +51,28 @@ module eb_playback_checker (
   a_held_one_or_two_cycles :
   assert property (@(posedge clk) held |=> ##1 !held)
   else $error("eb_playback: write held for more than two cycles");
+
+  // Crossings started since the first BCR, counted here at the sample's own
+  // tap, this crossing included. Below three every sample must leave masked.
+  logic [1:0] sync_starts;
+  wire sample_start = tag_22[`EB_TAG_VALID] && tag_22[`EB_TAG_SYNC] &&
+      (tag_22[`EB_TAG_PHASE] == '0);
+  wire [2:0] starts_with_this = {1'b0, sync_starts} + {2'b0, sample_start};
+  wire settled = tag_22[`EB_TAG_SYNC] && (starts_with_this >= 3'd3);
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) sync_starts <= '0;
+    else if (sample_start && (sync_starts != 2'd3)) sync_starts <= sync_starts + 2'd1;
+  end
+
+  a_masked_until_settled :
+  assert property (@(posedge clk) tag_22[`EB_TAG_VALID] && !settled |-> sample_mask)
+  else $error("eb_playback: sample unmasked before the third crossing after the first BCR");
+
+  a_settled_mask_passes :
+  assert property (@(posedge clk) tag_22[`EB_TAG_VALID] && settled |->
+      sample_mask == (use_played ? played_mask : aligned_mask))
+  else $error("eb_playback: sample masked after the crossings that follow the first BCR");
 
 endmodule
 
@@ -102,7 +129,12 @@ bind eb_playback eb_playback_checker u_playback_checker (
     .ports_open   (`EB_SVA_PORTS_OPEN),
     .data_write   (data_write),
     .write_pending(write_pending_reg),
-    .write_blocked(write_blocked)
+    .write_blocked(write_blocked),
+    .tag_22       (tag_22),
+    .use_played   (use_reg),
+    .played_mask  (mask_reg),
+    .aligned_mask (al_mask),
+    .sample_mask  (pb_mask)
 );
 
 bind eb_spy eb_spy_checker u_spy_checker (

@@ -309,6 +309,7 @@ module eb_spy_tb;
   int                     played_words = 0;
   int                     played_flags = 0;
   int                     passed_words = 0;
+  int                     settling_words = 0;
   int                     held_writes = 0;
   int                     spy_data_reads = 0;
   int                     spy_nonzero_reads = 0;
@@ -495,12 +496,19 @@ module eb_spy_tb;
     spy_cycle();
   endtask
 
+  // Crossings started at tap 22 since reset, this one included. The tags of
+  // this testbench are synchronized from reset, so the first two crossings
+  // are those that the first BCR leaves masked in the chip.
+  int settle_starts = 0;
+
   // outputs of cycle t
   task automatic check_outputs();
     tag_t t;
     logic [15:0] expected;
     bit played;
     t = tag_hist[22];
+    if (!rst_n) settle_starts = 0;
+    else if (t.valid && t.phase == 0 && settle_starts < 3) settle_starts++;
     if (rst_n && t.valid) begin
       expected = aligned_word(t.index, t.phase);
       if (playback_of[t.serial].enable) begin
@@ -509,6 +517,10 @@ module eb_spy_tb;
         played_words++;
       end else begin
         passed_words++;
+      end
+      if (settle_starts < 3) begin
+        expected[14] = 1'b1;
+        settling_words++;
       end
       check({pb_mask, pb_raw} == expected[14:0], $sformatf(
             "crossing %0d channel %0d: word %h, expected %h",
@@ -858,6 +870,8 @@ module eb_spy_tb;
     check(spy_nonzero_reads > 2000, "enough spy words read");
     check(played_words > 20000, "enough played words");
     check(played_flags > 20000, "enough played flags");
+    $display("%0d words masked in the two crossings after a reset", settling_words);
+    check(settling_words > 0, "masked words after a reset seen");
     if (errors == 0) begin
       $display("PASS eb_spy_tb");
     end else begin
