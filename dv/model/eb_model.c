@@ -712,6 +712,21 @@ static void build_frame(eb_model *m, const crossing_t *r, uint16_t words[][FRAME
     }
 }
 
+/* Set of y[seq-2] for channel slot c: that of the crossing in progress 30 cycles before
+ * d[seq] of the channel was due. This is crossing seq-2 unless the first BCR after reset cut
+ * one of the crossings between short. */
+static int filter_set(eb_model *m, int64_t seq, int c) {
+    const crossing_t *r = record(m, seq);
+    const crossing_t *own = record(m, seq - 2);
+    int64_t due = r->t0 + c - 2 * PHASES;
+    for (int64_t x = seq - 2; x >= seq - 4 && x >= 0; x--) {
+        const crossing_t *rx = record(m, x);
+        if (rx->seq != x) break;
+        if (rx->t0 <= due) return rx->set;
+    }
+    return own->set;
+}
+
 /* Slice processing of crossing seq, run at the start of crossing seq + 2 */
 static void process_crossing(eb_model *m, int64_t seq) {
     crossing_t *r = record(m, seq);
@@ -791,14 +806,15 @@ static void process_crossing(eb_model *m, int64_t seq) {
     }
     r->processed = 1;
 
-    /* filter output y[seq-2] with the values in force at seq of the set of crossing seq-2 */
+    /* filter output y[seq-2] with the values in force at seq, of the set found for it */
     if (seq - 2 >= 0 && r2->seq == seq - 2 && r2->crossing == 0) bunch_boundary(m, seq - 2);
     for (int g = 0; g < m->channels; g++) {
         const uint32_t *cw = c0->channel[g];
-        const uint32_t *set = c0->set_coef[g][r2->set];
-        uint32_t w01 = r2->set ? set[0] : cw[W_COEF01];
-        uint32_t w23 = r2->set ? set[1] : cw[W_COEF23];
-        uint32_t w4 = r2->set ? set[2] : cw[W_COEF4];
+        int k = filter_set(m, seq, g % PHASES);
+        const uint32_t *set = c0->set_coef[g][k];
+        uint32_t w01 = k ? set[0] : cw[W_COEF01];
+        uint32_t w23 = k ? set[1] : cw[W_COEF23];
+        uint32_t w4 = k ? set[2] : cw[W_COEF4];
         int32_t coef[5] = {
             sign_extend(w01, 10), sign_extend(w01 >> 16, 10), sign_extend(w23, 10),
             sign_extend(w23 >> 16, 10), sign_extend(w4, 10),
