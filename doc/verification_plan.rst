@@ -471,6 +471,17 @@ Test cases
      - realigning BCRs from inside a train into a filled and into an empty
        crossing 0, with learning on three channels and its status read
      - FN-CS-05, FN-BC-03, FN-TM-01
+   * - ``sets_first_bcr``
+     - rounds of one reset each, in which a set map, four sets per channel and
+       playback of nonzero samples on every channel commit at the first wrap of
+       the free-running crossing number, and the first BCR then cuts short a
+       crossing whose neighbours use other sets, in a phase from 0 to 13 drawn
+       without repeats. Accepts aim at the crossings around the BCR. The
+       testbench works out which filter outputs take the set of an earlier
+       crossing, and the test fails when none of them changes a value, when no
+       event of the two crossings before the BCR was compared, or when the
+       first frame after the BCR was not compared
+     - FN-CS-05, FN-TM-01, FN-RS-01
    * - ``sets_crosscheck`` (script)
      - the model's train positions, sets and settled flags against the rules
        worked out in ``dv/scripts/sets_crosscheck.py`` over random patterns,
