@@ -379,6 +379,17 @@ For crossing ``n`` the aligned word gives ``raw[n]`` (14 bits) and ``mask[n]``.
 With playback enabled, the playback word replaces the aligned word (see
 Playback).
 
+Call ``m`` the crossing in which the first BCR after reset arrives. The slice
+runs on a fixed schedule of 15 cycles a crossing, and a crossing cut short by
+that BCR would make its later stages pair a filter output with another channel
+for two crossings. The block therefore masks every sample of every channel up
+to crossing ``m + 2``: ``mask[n]`` is set for ``n <= m + 2``, for aligned and
+played-back words alike, and ``raw[n]`` keeps its value. No flag or counter
+counts these masks. In crossing ``m`` the channels whose nominal cycle
+``T0(m) + c`` comes after the BCR have no sample at all. Their histories go
+from crossing ``m - 1`` straight to ``m + 1``, and the sample and result words
+that the pipeline memory holds for them at crossing ``m`` are not defined.
+
 Pedestal
 ~~~~~~~~
 
@@ -767,10 +778,11 @@ of the channel. The readout event header carries the set of the central
 crossing (see Event format).
 
 The filter finds the set of ``y[n]`` two crossings (30 cycles) before
-``d[n+2]`` of the channel arrives. The first BCR after reset cuts a crossing
-short, so across it this is not always the crossing of ``d[n]``. For ``y``
-whose samples straddle that BCR, the set is that of the crossing in progress
-30 cycles before ``d[n+2]`` of the channel was due.
+``d[n+2]`` of the channel arrives. Across the crossing ``m`` of the first BCR
+after reset (see Aligned word) that is not always crossing ``n``, but every
+sample up to ``m + 2`` is masked, so the outputs up to ``y[m]`` are formed from
+masked samples only. From ``y[m+1]`` on, whose window still reaches back
+across the BCR, the set is that of crossing ``n``.
 
 Set coefficients commit like the coefficients of set 0: a commit at ``B``
 gives the new values of every set to ``y[B-2]`` onward. A commit that changes
