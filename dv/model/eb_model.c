@@ -48,6 +48,8 @@
 #define SET_WORDS 3
 #define SET_LIMITS_FIELDS 0x00FFFFFFu
 #define POSITION_MAX 255
+#define NO_BCR (INT64_MAX / 4)
+#define PASS_EITHER 2
 
 enum {
     G_ORBIT_LENGTH,
@@ -323,6 +325,11 @@ struct eb_model {
     struct status_state *status;
     struct bunch_state *bunch;
     int renumber_next;
+
+    /* crossing in which the first BCR after reset arrived (NO_BCR before it), and the channel
+     * slots of that crossing that had their nominal cycle by then */
+    int64_t first_bcr_seq;
+    int first_bcr_slots;
 
     /* train position of the crossing started last, settled flag, pattern written since the
      * previous commit */
@@ -606,6 +613,8 @@ static void reset_state(eb_model *m) {
     m->readout_change = m->cycle;
     m->beat_count = 0;
     m->renumber_next = 0;
+    m->first_bcr_seq = NO_BCR;
+    m->first_bcr_slots = PHASES;
     m->position = 0;
     m->settled = 0;
     m->pattern_written = 0;
@@ -712,34 +721,33 @@ static void build_frame(eb_model *m, const crossing_t *r, uint16_t words[][FRAME
     }
 }
 
-/* Set of y[seq-2] for channel slot c: that of the crossing in progress 30 cycles before
- * d[seq] of the channel was due. This is crossing seq-2 unless the first BCR after reset cut
- * one of the crossings between short. */
-static int filter_set(eb_model *m, int64_t seq, int c) {
-    const crossing_t *r = record(m, seq);
-    const crossing_t *own = record(m, seq - 2);
-    int64_t due = r->t0 + c - 2 * PHASES;
-    for (int64_t x = seq - 2; x >= seq - 4 && x >= 0; x--) {
-        const crossing_t *rx = record(m, x);
-        if (rx->seq != x) break;
-        if (rx->t0 <= due) return rx->set;
-    }
-    return own->set;
+/* First BCR after reset. A channel whose nominal cycle in the crossing of that BCR comes after
+ * it has no sample there, and its own history goes from the crossing before straight to the
+ * one after. */
+static int no_sample(const eb_model *m, int64_t seq, int g) {
+    return seq == m->first_bcr_seq && g % PHASES >= m->first_bcr_slots;
 }
 
-/* Slice processing of crossing seq, run at the start of crossing seq + 2 */
+/* Crossing `back` steps before seq in the history of channel g */
+static int64_t history(const eb_model *m, int64_t seq, int back, int g) {
+    int64_t x = seq - back;
+    if (seq > m->first_bcr_seq && x <= m->first_bcr_seq && g % PHASES >= m->first_bcr_slots) x--;
+    return x;
+}
+
+/* Slice processing of crossing seq, run at the start of crossing seq + 2. A channel without a
+ * sample in seq takes no step of any stage, so each stage works on the channel's own history. */
 static void process_crossing(eb_model *m, int64_t seq) {
     crossing_t *r = record(m, seq);
-    crossing_t *r1 = record(m, seq - 1);
     crossing_t *r2 = record(m, seq - 2);
     crossing_t *r3 = record(m, seq - 3);
-    crossing_t *r4 = record(m, seq - 4);
     const config_t *c0 = config_at(m, seq);
     int playback = (int)(c0->global[G_PLAYBACK] & 1);
     int playback_length = (int)((c0->global[G_PLAYBACK] >> 8) & 31) + 1;
     uint32_t sat_code = c0->global[G_SAT_CODE] & 0x3FFF;
     int veto = (int)(c0->global[G_VETO] & 15);
     int load_now = (seq == m->active_from) && seq >= 0;
+    int startup_mask = seq <= m->first_bcr_seq + 2;
 
     /* aligned word, pedestal, sample word, saturation starts */
     for (int g = 0; g < m->channels; g++) {
@@ -762,7 +770,7 @@ static void process_crossing(eb_model *m, int64_t seq) {
                 mask = slot->mask;
             }
         }
-        if (software_mask) mask = 1;
+        if (software_mask || startup_mask) mask = 1;
 
         if (load_now && c0->load_armed[g]) {
             m->pedestal[g] = (int32_t)(cw[W_PED_LOAD] & 0x3FFF);
@@ -771,6 +779,11 @@ static void process_crossing(eb_model *m, int64_t seq) {
         r->raw[g] = raw;
         r->mask[g] = (uint8_t)mask;
         r->d[g] = mask ? 0 : (int32_t)raw - m->pedestal[g];
+        if (no_sample(m, seq, g)) {
+            r->mask[g] = 1;
+            r->d[g] = 0;
+            continue;
+        }
 
         uint32_t ped = cw[W_PED_CONFIG];
         if (((ped >> 16) & 1) && r->empty && !mask) {
@@ -788,13 +801,15 @@ static void process_crossing(eb_model *m, int64_t seq) {
         uint32_t zs_threshold = cw[W_ZS_THR] & 0x3FFF;
         r->sample[g] = (uint16_t)(raw | (mask << 14) | ((raw >= zs_threshold) << 15));
 
+        const crossing_t *p1 = record(m, history(m, seq, 1, g));
+        const crossing_t *p2 = record(m, history(m, seq, 2, g));
         r->satsample[g] = (uint8_t)(!mask && raw >= sat_code);
         int sat_now = m->sat_carry[g];
         m->sat_carry[g] = 0;
-        if (r->satsample[g] && !r1->satsample[g] && m->sat_veto[g] == 0) {
+        if (r->satsample[g] && !p1->satsample[g] && m->sat_veto[g] == 0) {
             int32_t low = (int32_t)(cw[W_SAT_THR] & 0x3FFF);
             int32_t high = (int32_t)((cw[W_SAT_THR] >> 16) & 0x3FFF);
-            if (r1->d[g] > high && r2->d[g] > low)
+            if (p1->d[g] > high && p2->d[g] > low)
                 sat_now = 1;
             else
                 m->sat_carry[g] = 1;
@@ -806,11 +821,17 @@ static void process_crossing(eb_model *m, int64_t seq) {
     }
     r->processed = 1;
 
-    /* filter output y[seq-2] with the values in force at seq, of the set found for it */
+    /* filter output two steps back, with the values in force at seq and the set of its own
+     * crossing */
     if (seq - 2 >= 0 && r2->seq == seq - 2 && r2->crossing == 0) bunch_boundary(m, seq - 2);
     for (int g = 0; g < m->channels; g++) {
+        if (no_sample(m, seq, g)) continue;
+        const crossing_t *h[5];
+        for (int i = 0; i < 5; i++) h[i] = record(m, history(m, seq, i, g));
+        int64_t n = history(m, seq, 2, g);
+        crossing_t *rn = record(m, n);
         const uint32_t *cw = c0->channel[g];
-        int k = filter_set(m, seq, g % PHASES);
+        int k = rn->set;
         const uint32_t *set = c0->set_coef[g][k];
         uint32_t w01 = k ? set[0] : cw[W_COEF01];
         uint32_t w23 = k ? set[1] : cw[W_COEF23];
@@ -820,78 +841,79 @@ static void process_crossing(eb_model *m, int64_t seq) {
             sign_extend(w23 >> 16, 10), sign_extend(w4, 10),
         };
         int drop = (int)((cw[W_COEF4] >> 16) & 15);
-        int64_t sum = fir_sum(coef, r->d[g], r1->d[g], r2->d[g], r3->d[g], r4->d[g]);
+        int64_t sum = fir_sum(coef, h[0]->d[g], h[1]->d[g], h[2]->d[g], h[3]->d[g], h[4]->d[g]);
         int64_t shifted = shift_floor(sum, drop);
-        r2->y[g] = bunch_correct(m, r2, g, shifted);
-        if (seq - 2 >= 0) {
-            const crossing_t *window[5] = {r, r1, r2, r3, r4};
+        rn->y[g] = bunch_correct(m, rn, g, shifted);
+        if (n >= 0) {
             int taint = 0;
             for (int i = 0; i < 5; i++) {
-                int64_t n = seq - i;
-                taint |= window[i]->mask[g] | window[i]->test_pulse;
-                if (n >= 0) taint |= (int)(config_at(m, n)->global[G_PLAYBACK] & 1);
+                int64_t x = history(m, seq, i, g);
+                taint |= h[i]->mask[g] | h[i]->test_pulse;
+                if (x >= 0) taint |= (int)(config_at(m, x)->global[G_PLAYBACK] & 1);
             }
-            bunch_learn(m, seq - 2, g, shifted, taint);
+            bunch_learn(m, n, g, shifted, taint);
         }
     }
 
-    /* peak of seq-3 with the threshold in force at seq-2 */
+    /* peak three steps back, with the threshold in force at the step after it */
     if (seq - 3 < 0) return;
-    {
-        const config_t *cp = config_at(m, seq - 2);
-        crossing_t *r5 = record(m, seq - 5);
-        crossing_t *r6 = record(m, seq - 6);
-        const config_t *cd = config_at(m, seq - 3);
+    for (int g = 0; g < m->channels; g++) {
+        if (no_sample(m, seq, g)) continue;
+        const crossing_t *h[7];
+        for (int i = 0; i < 7; i++) h[i] = record(m, history(m, seq, i, g));
+        int64_t n = history(m, seq, 3, g);
+        crossing_t *rn = record(m, n);
+        const config_t *cp = config_at(m, history(m, seq, 2, g));
+        const config_t *cd = config_at(m, n);
         uint32_t table = cd->global[G_DECISION_TABLE];
         int final_veto = (int)(cd->global[G_VETO] & 15);
 
-        for (int g = 0; g < m->channels; g++) {
-            int32_t y = r3->y[g];
-            uint32_t threshold = cp->channel[g][W_PEAK_THR] & 0xFFFF;
-            int peak = (y > r4->y[g]) && (y >= r2->y[g]) && ((uint32_t)y >= threshold);
-            int mid = r6->mask[g] | r5->mask[g] | r4->mask[g] | r3->mask[g] | r2->mask[g] |
-                      r1->mask[g] | r->mask[g];
-            int satpulse = r5->satsample[g] | r4->satsample[g] | r3->satsample[g] |
-                           r2->satsample[g] | r1->satsample[g];
-            const uint32_t *cw = cd->channel[g];
-            uint32_t mid_threshold = cw[W_RANGE_THR] & 0xFFFF;
-            uint32_t high_threshold = (cw[W_RANGE_THR] >> 16) & 0xFFFF;
-            int range = satpulse                           ? 3
-                        : ((uint32_t)y >= high_threshold) ? 2
-                        : ((uint32_t)y >= mid_threshold)  ? 1
-                                                          : 0;
-            int index = (range << 3) | (peak << 2) | (r3->sat[g] << 1) | r2->sat[g];
-            int candidate = (int)((table >> index) & 1) && !mid;
-            int id = 0;
-            r3->result_free[g] = (uint8_t)(r4->y_free[g] | r3->y_free[g] | r2->y_free[g]);
-            bunch_result(m, seq - 3, g, candidate, final_veto);
-            if (m->final_veto[g] == 0 && candidate) {
-                id = 1;
-                m->final_veto[g] = final_veto;
-            } else if (m->final_veto[g] > 0) {
-                m->final_veto[g]--;
-            }
-
-            int32_t offset = (int32_t)(cw[W_CAL] & 0xFFFF);
-            int32_t slope = (int32_t)((cw[W_CAL] >> 16) & 0xFFF);
-            int64_t e = shift_floor((int64_t)(y - offset) * slope, 8);
-            if (e < 0) e = 0;
-            if (e > 1023) e = 1023;
-            if (e < (int64_t)(cw[W_NOISE_CUT] & 0x3FF)) e = 0;
-            int et = mid ? 0 : (id && satpulse) ? 1023 : (int)e;
-
-            r3->peak[g] = (uint8_t)peak;
-            r3->result[g] = (uint16_t)(et | (id << 10) | (peak << 11) | (r3->sat[g] << 12) |
-                                       (satpulse << 13) | (mid << 14));
-            r3->tower[g] = (uint16_t)(id ? et : 0);
-            if (id && r3->sync) m->stat[EB_STAT_IDS]++;
+        int32_t y = rn->y[g];
+        uint32_t threshold = cp->channel[g][W_PEAK_THR] & 0xFFFF;
+        int peak = (y > h[4]->y[g]) && (y >= h[2]->y[g]) && ((uint32_t)y >= threshold);
+        int mid = 0, satpulse = 0;
+        for (int i = 0; i < 7; i++) mid |= h[i]->mask[g];
+        for (int i = 1; i < 6; i++) satpulse |= h[i]->satsample[g];
+        const uint32_t *cw = cd->channel[g];
+        uint32_t mid_threshold = cw[W_RANGE_THR] & 0xFFFF;
+        uint32_t high_threshold = (cw[W_RANGE_THR] >> 16) & 0xFFFF;
+        int range = satpulse                           ? 3
+                    : ((uint32_t)y >= high_threshold) ? 2
+                    : ((uint32_t)y >= mid_threshold)  ? 1
+                                                      : 0;
+        int index = (range << 3) | (peak << 2) | (rn->sat[g] << 1) | h[2]->sat[g];
+        int candidate = (int)((table >> index) & 1) && !mid;
+        int id = 0;
+        rn->result_free[g] = (uint8_t)(h[4]->y_free[g] | rn->y_free[g] | h[2]->y_free[g]);
+        bunch_result(m, n, g, candidate, final_veto);
+        if (m->final_veto[g] == 0 && candidate) {
+            id = 1;
+            m->final_veto[g] = final_veto;
+        } else if (m->final_veto[g] > 0) {
+            m->final_veto[g]--;
         }
-        r3->resulted = 1;
 
-        uint16_t words[MAX_SLICES][FRAME_WORDS];
-        build_frame(m, r3, words);
-        schedule_frame(m, r3->t0 + 105, words, r3->free_results);
+        int32_t offset = (int32_t)(cw[W_CAL] & 0xFFFF);
+        int32_t slope = (int32_t)((cw[W_CAL] >> 16) & 0xFFF);
+        int64_t e = shift_floor((int64_t)(y - offset) * slope, 8);
+        if (e < 0) e = 0;
+        if (e > 1023) e = 1023;
+        if (e < (int64_t)(cw[W_NOISE_CUT] & 0x3FF)) e = 0;
+        int et = mid ? 0 : (id && satpulse) ? 1023 : (int)e;
+
+        rn->peak[g] = (uint8_t)peak;
+        rn->result[g] = (uint16_t)(et | (id << 10) | (peak << 11) | (rn->sat[g] << 12) |
+                                   (satpulse << 13) | (mid << 14));
+        rn->tower[g] = (uint16_t)(id ? et : 0);
+        if (id && rn->sync) m->stat[EB_STAT_IDS]++;
     }
+    r3->resulted = 1;
+
+    /* a channel that skipped the first BCR's crossing forms the results of the three crossings
+     * before it one call late, but those frames are not valid */
+    uint16_t words[MAX_SLICES][FRAME_WORDS];
+    build_frame(m, r3, words);
+    schedule_frame(m, r3->t0 + 105, words, r3->free_results);
 }
 
 /* Accepts */
@@ -939,16 +961,23 @@ static void take_accept(eb_model *m, int test_pulse) {
     a->result_free = (uint8_t *)calloc((size_t)m->channels, 1);
     const crossing_t *central = record_if(m, a->central);
     for (int g = 0; g < m->channels; g++) {
-        int above = 0;
+        int above = 0, open = 0;
         for (int i = 0; i < a->window; i++) {
             const crossing_t *row = record_if(m, oldest + i);
             uint16_t sample = row ? row->sample[g] : 0;
             a->expect[g * per + i] = sample;
-            if (sample & 0x8000) above = 1;
+            if (no_sample(m, oldest + i, g))
+                open = 1;
+            else if (sample & 0x8000)
+                above = 1;
         }
         uint16_t result = central ? central->result[g] : 0;
         a->expect[g * per + a->window] = result;
-        a->pass[g] = (uint8_t)(((result >> 10) & 1) || above);
+        if (no_sample(m, a->central, g))
+            open = 1;
+        else if ((result >> 10) & 1)
+            above = 1;
+        a->pass[g] = (uint8_t)(above ? 1 : open ? PASS_EITHER : 0);
         if (central && central->result_free[g]) {
             a->result_free[g] = 1;
             a->any_free = 1;
@@ -1302,6 +1331,8 @@ void eb_model_cycle(eb_model *m, int rst_n, int strobes, const uint32_t *lanes) 
             m->force_zero = 1;
             m->sync_next = 1;
             m->renumber_next = m->phase != PHASES - 1 || next != 0;
+            m->first_bcr_seq = m->seq;
+            m->first_bcr_slots = m->phase + 1;
             /* The frames in flight were not valid; whether they keep their old cadence or move
              * with the new phase at once is left open, so the lanes go unchecked until the first
              * frame of the new phase. */
@@ -2827,7 +2858,14 @@ static uint16_t halfword(const uint64_t *beats, int h) {
     return (uint16_t)(beats[2 + h / 4] >> (48 - 16 * (h % 4)));
 }
 
-static int compare_records(eb_model *m, const accept_t *a, const uint64_t *beats, int count) {
+/* The pipeline memory holds no defined sample or result word of the crossing of the first BCR
+ * after reset for a channel that had no sample in it, so those words are not compared, and with
+ * zero suppression such a channel may or may not pass unless a defined word decides it. */
+static int word_undefined(const eb_model *m, const accept_t *a, int g, int i) {
+    return no_sample(m, i < a->window ? a->central - a->pre + i : a->central, g);
+}
+
+static int compare_records(eb_model *m, accept_t *a, const uint64_t *beats, int count) {
     int per = a->window + 1;
     int halves = (count - 3) * 4;
     int errors = 0;
@@ -2844,6 +2882,7 @@ static int compare_records(eb_model *m, const accept_t *a, const uint64_t *beats
             uint16_t seen = halfword(beats, h);
             uint16_t want = h < expected_halves ? a->expect[h] : 0;
             if (h < expected_halves && h % per == a->window && a->result_free[h / per]) continue;
+            if (h < expected_halves && word_undefined(m, a, h / per, h % per)) continue;
             if (seen != want) {
                 int g = h / per, i = h % per;
                 if (h >= expected_halves)
@@ -2877,12 +2916,14 @@ static int compare_records(eb_model *m, const accept_t *a, const uint64_t *beats
         int channel = halfword(beats, h);
         if (channel <= previous || channel >= m->channels) break;
         for (int g = previous + 1; g < channel; g++) {
+            if (a->pass[g] == PASS_EITHER) a->pass[g] = 0;
             if (a->pass[g]) {
                 mismatch(m, "event %u: channel %d passes zero suppression but has no record",
                          a->event, g);
                 errors++;
             }
         }
+        if (a->pass[channel] == PASS_EITHER) a->pass[channel] = 1;
         if (!a->pass[channel]) {
             mismatch(m, "event %u: channel %d fails zero suppression but has a record", a->event,
                      channel);
@@ -2891,6 +2932,7 @@ static int compare_records(eb_model *m, const accept_t *a, const uint64_t *beats
         for (int i = 0; i < per; i++) {
             uint16_t seen = halfword(beats, h + 1 + i);
             uint16_t want = a->expect[channel * per + i];
+            if (word_undefined(m, a, channel, i)) continue;
             if (seen != want) {
                 mismatch(m, "event %u (accept edge %lld, crossing %d): channel %d %s %d expected "
                             "%04x seen %04x",
@@ -2903,6 +2945,7 @@ static int compare_records(eb_model *m, const accept_t *a, const uint64_t *beats
         h += per + 1;
     }
     for (int g = previous + 1; g < m->channels && errors < 8; g++) {
+        if (a->pass[g] == PASS_EITHER) a->pass[g] = 0;
         if (a->pass[g]) {
             mismatch(m, "event %u: channel %d passes zero suppression but has no record", a->event,
                      g);
@@ -3190,6 +3233,12 @@ int eb_model_result(eb_model *m, int64_t seq, int channel) {
     const crossing_t *r = record_if(m, seq);
     if (!r || !r->resulted || channel < 0 || channel >= m->channels) return -1;
     return r->result[channel];
+}
+
+int eb_model_sample(eb_model *m, int64_t seq, int channel) {
+    const crossing_t *r = record_if(m, seq);
+    if (!r || !r->processed || channel < 0 || channel >= m->channels) return -1;
+    return r->sample[channel];
 }
 
 int eb_model_crossing_of(eb_model *m, int64_t seq) {
@@ -3833,7 +3882,7 @@ static void rate_crossing(eb_model *m) {
         uint32_t *hits = st->rate_hits[(uint64_t)k & (RATE_HISTORY - 1)];
         uint8_t *free_marks = st->rate_free[(uint64_t)k & (RATE_HISTORY - 1)];
         for (int g = 0; g < m->channels; g++) {
-            hits[g] = (k > 0 ? before[g] : 0) + (r->tower[g] >= threshold);
+            hits[g] = (k > 0 ? before[g] : 0) + (r->tower[g] >= threshold && !no_sample(m, k, g));
             free_marks[g] = r->result_free[g];
             st->rate_free_marks += r->result_free[g];
         }
@@ -4034,7 +4083,9 @@ static void spy_snapshot(eb_model *m, spy_capture_t *cap) {
                     int free = 0;
                     if (ch < 15 && r && n >= cap->start_lo) {
                         word = cap->source ? r->result[g] : r->sample[g];
-                        free = cap->source && r->result_free[g];
+                        /* a channel without a sample in the crossing of the first BCR leaves
+                         * no word of it to record */
+                        free = (cap->source && r->result_free[g]) || no_sample(m, n, g);
                     }
                     cap->words[i][s][k][ch] = word;
                     cap->free[i][s][k][ch] = (uint8_t)free;

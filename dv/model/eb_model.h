@@ -132,6 +132,8 @@ int eb_model_channel_flag(eb_model *m, int channel);
 /* Results for measurements: the result word of crossing seq and global
  * channel g (bits as in the result word), -1 when not yet known or gone */
 int eb_model_result(eb_model *m, int64_t seq, int channel);
+/* Sample word of crossing seq and global channel g, -1 when not yet known or gone */
+int eb_model_sample(eb_model *m, int64_t seq, int channel);
 /* Crossing number of crossing seq, and its frame validity (1 valid) */
 int eb_model_crossing_of(eb_model *m, int64_t seq);
 int eb_model_valid_of(eb_model *m, int64_t seq);
