@@ -472,15 +472,21 @@ Test cases
        crossing 0, with learning on three channels and its status read
      - FN-CS-05, FN-BC-03, FN-TM-01
    * - ``sets_first_bcr``
-     - rounds of one reset each, in which a set map, four sets per channel and
-       playback of nonzero samples on every channel commit at the first wrap of
-       the free-running crossing number, and the first BCR then cuts short a
-       crossing whose neighbours use other sets, in a phase from 0 to 13 drawn
-       without repeats. Accepts aim at the crossings around the BCR. The
-       testbench works out which filter outputs take the set of an earlier
-       crossing, and the test fails when none of them changes a value, when no
-       event of the two crossings before the BCR was compared, or when the
-       first frame after the BCR was not compared
+     - 15 rounds of one reset each, in which a set map, four sets per channel
+       and playback of nonzero samples on every channel commit at the first
+       wrap of the free-running crossing number, and the first BCR then falls
+       in crossing ``m`` in a phase from 0 to 14 drawn without repeats (0 to 13
+       cut it short). The pattern keeps the trains running across the BCR and
+       the limits put ``m`` to ``m + 3`` into at least three different sets.
+       Accepts aim at central crossings ``m - 2`` to ``m + 6``, so the events
+       carry the rows ``m - 3`` to ``m + 6``. The test fails unless the model
+       predicts every sample word in those events up to ``m + 2`` masked with
+       its played-back raw code and every later one unmasked, the events of
+       ``m + 1`` to ``m + 4`` and the frames of ``m + 1`` to ``m + 6`` were
+       compared in every round, its own peak bits of ``m + 1`` to ``m + 4``
+       agree with the model's, and in most rounds giving ``y[m+1]``,
+       ``y[m+2]`` or ``y[m+3]`` the set of a neighbouring crossing would move
+       one of those peak bits
      - FN-CS-05, FN-TM-01, FN-RS-01
    * - ``sets_crosscheck`` (script)
      - the model's train positions, sets and settled flags against the rules

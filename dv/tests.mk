@@ -90,8 +90,6 @@ TOP_TESTS += bunch_learn bunch_renumber bunch_length bunch_setup bunch_taint bun
 TOP_TESTS += sets_random sets_limits_commit sets_pattern_commit sets_reset_train sets_realign_train
 TOP_TESTS += sets_setup_installed sets_settle_gate sets_ring_overwrite
 TOP_TESTS += sets_first_bcr
-KNOWN_FAIL.sets_first_bcr_small := with playback across the first BCR the result words and frames of the crossings around the one it cuts short differ from the filter outputs of the interface
-KNOWN_FAIL.sets_first_bcr_large := $(KNOWN_FAIL.sets_first_bcr_small)
 
 $(call sim_build, tb_small, tb, $(TB_FILES), -GNUM_SLICES=4)
 $(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)

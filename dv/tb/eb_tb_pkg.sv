@@ -77,6 +77,11 @@ package eb_tb_pkg;
     longint seq,
     int channel
   );
+  import "DPI-C" function int eb_model_sample(
+    chandle m,
+    longint seq,
+    int channel
+  );
   import "DPI-C" function int eb_model_crossing_of(
     chandle m,
     longint seq
