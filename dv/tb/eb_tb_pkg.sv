@@ -77,6 +77,11 @@ package eb_tb_pkg;
     longint seq,
     int channel
   );
+  import "DPI-C" function int eb_model_sample(
+    chandle m,
+    longint seq,
+    int channel
+  );
   import "DPI-C" function int eb_model_crossing_of(
     chandle m,
     longint seq
@@ -218,5 +223,6 @@ package eb_tb_pkg;
   `include "eb_tb_tests_bunch.svh"
   `include "eb_tb_tests_sets.svh"
   `include "eb_tb_tests_sets_learn.svh"
+  `include "eb_tb_tests_first_bcr.svh"
 
 endpackage
