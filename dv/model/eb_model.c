@@ -252,6 +252,7 @@ struct eb_model {
     config_t previous;
     int64_t active_from;
     int commit_pending;
+    int commit_skip;
     int64_t commit_request;
     int64_t commit_change;
     int64_t holdoff_from;
@@ -545,6 +546,7 @@ static void reset_state(eb_model *m) {
     config_defaults(m, &m->previous);
     m->active_from = 0;
     m->commit_pending = 0;
+    m->commit_skip = 0;
     m->commit_request = -1000000;
     m->commit_change = m->cycle;
     m->holdoff_from = -1000000;
@@ -988,6 +990,10 @@ static void tp_internal_accepts(eb_model *m) {
 /* Commit at an orbit boundary */
 static void try_commit(eb_model *m, crossing_t *r) {
     if (!m->commit_pending) return;
+    if (m->commit_skip) {
+        m->commit_skip = 0;
+        return;
+    }
     int64_t free_from = m->pattern_from + 256;
     if (m->cycle < free_from) return;
     if (m->cycle < free_from + 64)
@@ -1610,6 +1616,9 @@ int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb) {
                         "clear (expected held until it ends)",
                      (long long)(m->cycle - m->reset_t0));
         if ((bytes & 1) && (data & 1)) {
+            /* A request in the cycle of the first BCR comes after the commit of the boundary
+             * that this BCR makes has been decided, so it waits for the next one. */
+            if (m->sync_next && !m->commit_pending) m->commit_skip = 1;
             if (!m->commit_pending) m->commit_change = m->cycle;
             m->commit_pending = 1;
             m->commit_request = m->cycle;
