@@ -237,6 +237,16 @@ Test cases
    * - ``switch_all``
      - every channel of every slice switches at one boundary
      - FN-RG-02
+   * - ``commit_first_bcr``
+     - a ``COMMIT`` handshake in the cycle before the first BCR after reset,
+       in the cycle of that BCR and in the cycle after it, each after its own
+       reset, with new channel settings, bunch pattern, set map and readout
+       settings, pulses and accepts. The first commits at the boundary that
+       the BCR makes and the other two one orbit later. The run fails unless
+       the ports show the handshake and the BCR in the wanted cycles, and it
+       counts the frames before and from the commit boundary with their commit
+       and empty flags
+     - FN-RG-02, FN-TM-01, FN-TM-02
    * - ``bcr``
      - BCR in the wrong phase and at the wrong crossing
      - FN-TM-01
