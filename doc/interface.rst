@@ -388,7 +388,8 @@ played-back words alike, and ``raw[n]`` keeps its value. No flag or counter
 counts these masks. In crossing ``m`` the channels whose nominal cycle
 ``T0(m) + c`` comes after the BCR have no sample at all. Their histories go
 from crossing ``m - 1`` straight to ``m + 1``, and the sample and result words
-that the pipeline memory holds for them at crossing ``m`` are not defined.
+that the pipeline memory and the spy memory hold for them at crossing ``m`` are
+not defined.
 
 Pedestal
 ~~~~~~~~
