@@ -903,8 +903,8 @@ While the commit passes through the pipeline, in cycles ``T0(B)`` to
 pattern are held off: the write handshake is not completed (AWREADY and WREADY
 stay low) until then. ``COMMIT.holdoff`` reads 1 in that time. Writes to
 shadow registers and to ``COMMIT`` are also held off in phase 14 of every
-crossing, and, while a commit is pending, in every cycle before the first BCR
-after reset, so that no such write completes in the cycle in which a commit is
+crossing, and, while a commit is pending, in every cycle up to and including
+the cycle of the first BCR after reset, so that no such write completes in the cycle in which a commit is
 decided. A write that completes in phase 13 of the last crossing of an orbit,
 or earlier, belongs to the commit at the boundary that follows. A ``COMMIT``
 write that completes in the cycle of the first BCR after reset commits at the
