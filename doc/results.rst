@@ -406,6 +406,51 @@ pass on both builds, each comparing every frame and event with the model, and
 ``sets_crosscheck`` checks the model's positions, sets and settled flags
 against the rules worked out again in Python.
 
+The first BCR after reset
+-------------------------
+
+Two cases at the first BCR after reset have directed tests of their own, on
+both builds, each comparing every frame and event with the model.
+
+``commit_first_bcr`` writes new channel settings, a bunch pattern, set limits
+and readout settings, then a ``COMMIT`` whose handshake completes one cycle
+before, in, or one cycle after the cycle of the first BCR, each after its own
+reset and with pulses on every channel. The test fails unless the port
+signals show the handshake in the intended cycle. It counts the frame headers
+before and from the boundary at which the interface says the commit takes
+effect (3,564 and 60 in the rounds in and after the BCR cycle, none and 3,624
+in the round before it) and checks the commit flag on exactly one frame a
+round. The first run failed with 7,234 mismatches in the round in the BCR
+cycle, because the model committed at the boundary that the BCR makes while
+the RTL waits for the next one, as the interface says. The model was fixed and
+the test passes (small 179,354 cycles, large 215,429 cycles).
+
+``sets_first_bcr`` plays back nonzero samples on every channel across the first
+BCR, with four distinct coefficient sets per channel and limits that put the
+crossings around the BCR into at least three sets, and lets the BCR cut each
+phase 0 to 14 of a crossing once, one round a reset, with accepts around it.
+Its first version, written to the interface as it then stood, failed on both
+builds (1,635 mismatches on the small build, 5,049 on the large one), and not
+only in the coefficient sets. The slice runs on a fixed schedule of 15 cycles
+a crossing, and later stages label a filter output with the tag of the cycle
+30 cycles before its newest sample. Across a crossing cut short by the BCR the
+two tags name different channels for two crossings, so results could be paired
+with other channels, and the channels past the cut had no sample in the cut
+crossing at all. The interface now says that every sample up to the second
+crossing after the first BCR is masked, that the channels past the cut skip
+the cut crossing, and that their pipeline-memory and spy words of that
+crossing are not defined. ``eb_playback`` masks those samples (four registers
+a slice), a bound assertion checks the mask against its own count of crossings
+since the BCR, and the model follows. No real lane can be locked at that time,
+so only played-back samples lose anything. The test now checks that the model
+gives masked words up to two crossings after the BCR and unmasked words after,
+compares the events of the four crossings after the BCR and the frames of six,
+and checks in its own arithmetic that another set for the first three outputs
+that reach back across the BCR would have changed a compared peak bit. It
+passes on both builds and in the second simulator: on the small build 9,780
+masked and 6,300 unmasked sample words were compared and another set would
+have shown in all 15 rounds.
+
 Cycle counts
 ------------
 
@@ -644,33 +689,20 @@ units, ``eb_bunch_learn`` among them, take those of the small build
 and playback memories have no layout of their own.
 
 In the table, cells and registers are those of synthesis, and the cell area is
-that of the routed design without the macros (the release table counted the
-macros in it, so ``eb_timing``, ``eb_align``, ``eb_slice`` and
-``eb_readout`` show less here). The slacks are those of the
+that of the routed design without the macros. The slacks are those of the
 routed design with extracted parasitics at the slow (WC) and fast (BC)
 corners. Equivalence is that of the routed netlist with the RTL, and reset is
 the gate-level reset run of the synthesized netlist. Every row comes from one
-whole ``make pnr`` run on the RTL with the coefficient sets (commit 0840817),
-which took 34 minutes on four cores on a shared machine, and the table is
-printed from its results by ``syn/layout_table.py``. The write hold-off of
-``eb_timing`` changed after that run (writes now wait in every phase 14), so
-``eb_timing`` and ``eb_regs`` were laid out again with their equivalence and
-reset runs on the final RTL (commit 3ef6695), and the ``eb_timing`` row is
-that of the second run. No other unit changed.
+whole ``make pnr`` on the release 1.2 RTL (commit 2f454c8; the later commits
+of the release change no RTL, constraint, layout setting or tool script), which
+took 41 minutes on four cores, and the table is printed from its results by
+``syn/layout_table.py``.
 
-Sixteen of the 17 layouts, all 17 equivalence checks and all 17 reset runs
-passed, and so did the reset run of the small build as a whole
+All 17 layouts, all 17 equivalence checks and all 17 reset runs passed, and so
+did the reset run of the small build as a whole
 (``build/pnr/small/gate/result``), whose 64 bits of ``m_axis_tdata`` stay
-unknown, as an output word may. ``eb_slice`` routes with no DRC violation and
-meets setup at both corners, but misses hold at BC by 2.8 ps, at the write-data
-pin of a table macro of ``eb_bunch_ped`` (``port_wdata_reg`` of column 1). This
-is the second of two attempts, and the miss stands as a known issue. The first
-attempt, with the settings of release 1.1, missed setup at WC by 30.2 ps on the
-range-threshold compare of ``eb_decide``, which starts at the ``tag_76`` port
-behind eight hold buffers. The second keeps a setup margin of 50 ps in repair
-for the whole slice, which met setup with 42.0 ps and left the hold miss. The
-slice now holds 6,000 coefficient bits in each filter against 1,500 before, so
-its clock tree and its repair are larger than in release 1.1.
+unknown, as an output word may. Every unit routes with no unrouted net and no
+DRC violation and meets setup and hold at both corners.
 
 .. list-table::
    :header-rows: 1
@@ -731,9 +763,9 @@ its clock tree and its repair are larger than in release 1.1.
      - pass
    * - ``eb_bunch_ped``
      - 4,433 (1,208)
-     - 1,196
-     - 75.9 / 54.2
-     - 611.4 / 0.9
+     - 1,198
+     - 75.9 / 53.4
+     - 611.3 / 13.5
      - 0
      - 0
      - pass
@@ -775,10 +807,10 @@ its clock tree and its repair are larger than in release 1.1.
      - pass
      - pass
    * - ``eb_slice``
-     - 60,863 (16,841)
-     - 11,643
-     - 42.0 / 32.2
-     - 612.0 / -2.8
+     - 60,685 (16,845)
+     - 12,460
+     - 4.8 / 45.6
+     - 571.1 / 13.6
      - 0
      - 0
      - pass
@@ -811,10 +843,10 @@ its clock tree and its repair are larger than in release 1.1.
      - pass
      - pass
    * - ``eb_regs``
-     - 9,067 (2,871)
+     - 9,077 (2,871)
      - 1,540
-     - 311.1 / 43.7
-     - 419.4 / 8.7
+     - 292.4 / 44.1
+     - 418.2 / 8.3
      - 0
      - 0
      - pass
@@ -838,20 +870,14 @@ its clock tree and its repair are larger than in release 1.1.
      - pass
      - pass
 
-Every unit routes with no unrouted net and no DRC violation, meets setup and
-hold at both corners, is proved equal to its RTL and leaves reset with every
-control output known. The worst setup slack at WC is 26.5 ps in
-``eb_readout``. The worst hold slack at BC is 5.2 ps in ``eb_frame``, then
-5.5 ps in ``eb_tag_chain`` and 7.2 ps in ``eb_bunch_ped``. The rows of
-``eb_bunch_ped`` and ``eb_slice`` come from a second run, after a fix in
-``eb_bunch_ped`` that keeps the installed bits of a boundary for the last
-channels of its crossing (15 registers more); before it they had 40.1 ps and
-5.3 ps of setup at WC and 10.9 ps and 5.7 ps of hold at BC, so the slice's
-margin moves by a few hundred picoseconds between layouts of nearly the same
-netlist. The ``eb_regs`` row predates the change of its version constant
-from 1.0 to 1.1 and was not run again. In the release run, before the correction,
-``eb_slice`` had 104.0 ps of setup at WC and 1.7 ps of hold at BC, and
-``eb_readout`` 117.6 ps of setup at WC.
+The thinnest margins of the run are the setup slack of ``eb_slice`` at WC,
+4.8 ps on the path from the input port ``cfg_addr[5]`` to the write flag of
+the playback memory, the hold slack of ``eb_frame`` at BC, 4.7 ps, and the
+hold slack of ``eb_cal``, ``eb_ped`` and ``eb_sat`` at BC, 7.5 to 8.1 ps. The
+slice had 42.2 ps of setup at WC in a layout of the same settings one RTL
+change earlier (the masking after the first BCR, four registers more), so its
+margin still moves by tens of picoseconds between layouts of nearly the same
+netlist.
 
 The hold margin of repair is 15 ps for ``eb_readout``, ``eb_bunch_ped`` and
 ``eb_slice`` and 5 ps for every other unit. With 5 ps, an earlier layout of
@@ -874,6 +900,35 @@ design. With the margin the readout met setup at WC with 117.6 ps in the
 release run and with 26.5 ps in the run of the table, on the same path from
 ``tag_0[16]``. The readout's RTL did not change between the two, but its tag
 ports grew by the renumber bit.
+
+Hold at the fast corner after the detailed route
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the previous whole run the slice missed hold at BC by 2.8 ps, at the
+``wd_in[17]`` pin of a table macro of column 1, driven by
+``port_wdata_reg[17]`` through one inverter. Repair had put no hold buffer on
+that pin. The last hold repair of the flow works on the wire estimates of the
+global route, where this path had 23.5 ps of hold slack at BC, above the
+margin of 15 ps. The detailed route then took the net's long vertical run on
+M7 instead of the planned M3, which cut its wire delay from 39.8 ps to
+18.9 ps, and the clock of the macro arrived 13.9 ps after that of the
+register instead of 8.8 ps. The final extraction gave -2.8 ps. Across the 512
+input pins of the table macros the hold slack at BC fell by 9.4 ps in the
+median and by up to 48.2 ps from the estimate to the final extraction, while
+the register endpoints moved by 0.1 ps in the median. The tables' pins are
+long vertical nets, which the detailed route moves to the upper layers.
+
+A wider margin in the repair at global route does not help. With 35 ps the
+repair of the slice reached its buffer limit and the layout missed hold by
+193.9 ps at WC. The slice and ``eb_bunch_ped`` now repair hold once more on
+the extracted wires of the detailed route, with a margin of 5 ps
+(``ROUTED_HOLD_SLACK_MARGIN`` in ``syn/config.mk``, the hook in ``tools/``).
+In the first layout with this repair, the slice started from -2.9 ps, took 657
+hold buffers and 278 resized cells on the routed design, and ended with 13.0
+ps of hold at BC and 42.2 ps of setup at WC. ``eb_bunch_ped`` went from 0.9 ps
+to 13.5 ps of hold at BC. No other setting, and no setting of another unit,
+changed. The clock, its uncertainty and the port delays are those of
+``syn/eb_top.sdc`` as before.
 
 Macros of the readout
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1571,37 +1626,19 @@ Known issues
      - ``a_no_install_after_clear`` of ``eb_bunch_ped_checker`` runs only in the
        chip testbench, because the unit test starts installs that the learning
        engine never would.
-   * - ``eb_slice`` misses hold at BC by 2.8 ps
-     - In the whole ``make pnr`` run on the RTL with the coefficient sets the
-       slice misses hold at the fast corner by 2.8 ps at the write-data pin of
-       a table macro, with a hold margin of 15 ps in repair. This was the
-       second of two attempts (the first missed setup at WC by 30.2 ps on the
-       threshold compare of ``eb_decide``, which starts at a tag port), so the
-       miss is listed with its best figure and the coefficient-set work is not
-       marked as a release. Every other unit met both corners in that run.
    * - Thin layout margins
-     - In the same run ``eb_bunch_ped`` met hold at BC with 0.9 ps and
-       ``eb_frame`` with 4.7 ps, and ``eb_readout`` still keeps a setup margin
-       of 50 ps in repair. Synthesis met the large build with 1.8 ps on the
-       filter total (2.1 ps on the set compare of ``eb_fir`` in the first
-       run). An RTL change in any of these units can tip them.
+     - In the release run ``eb_slice`` met setup at WC with 4.8 ps and
+       ``eb_frame`` hold at BC with 4.7 ps, and ``eb_readout`` still keeps a
+       setup margin of 50 ps in repair. The slice's setup slack has moved by
+       tens of picoseconds between layouts of nearly the same netlist.
+       Synthesis met the large build with 1.8 ps on the filter total. An RTL
+       change in any of these units can tip them.
    * - CI run time
      - The last ``.ci/run`` took 39 min 33 s with other runs on the machine,
        against the half hour aimed at (release 1.1 took 19 min 50 s alone).
        The added top-level tests on both builds and the longer filter proof
        of mutant m77 account for most of the growth; no second attempt was
        made.
-   * - A ``COMMIT`` write in the cycle of the first BCR
-     - The interface says that such a commit waits for the boundary after the
-       one that this BCR makes, as the registered request of the RTL does. No
-       test writes ``COMMIT`` in that cycle, so the model's handling of it is
-       not compared.
-   * - Set of a filter output across the first BCR after reset
-     - The filter takes the set of ``y[n]`` from the tag 30 cycles before
-       ``d[n+2]`` of the channel arrives, which the interface states for the
-       outputs whose samples straddle the first BCR. The model takes the set
-       of crossing ``n`` there, and no test commits a nonzero set map before or
-       at the first BCR, so that case is not compared.
    * - Coverage of the large build
      - ``make coverage`` takes the small build and the unit tests only, because
        the instrumented large-build testbench did not finish compiling in 32
