@@ -589,16 +589,17 @@ Implementation
 
 ``make synth`` synthesizes both builds at the ASAP7 slow corner with the RAM
 macros as black boxes. Both rows below come from one ``make SYNTH_THREADS=4
-synth`` on the RTL with the coefficient sets (four sets of coefficients in every
-filter, the train position and set in ``eb_timing``, the set ring of the
-readout and the split register file). Both builds met the clock at the first
-attempt, with no change to the RTL. The large build took 672 s and the small
-one 184 s. The area includes the macros. Each fakeram7_2048x39 takes
-3,387 um², so the 162 tables of the large build take 548,690 um² and the 42
-of the small build 142,253 um². After the write hold-off of ``eb_timing``
-changed, ``make synth`` ran again on the final RTL (commit 3ef6695) and met
-both builds again. The table gives that second run. The paths discussed below
-are those of the first run, except where the second is named.
+synth`` on the release 1.2 RTL (commit 2f454c8), which met both builds with no
+change to the RTL. The large build took 662 s and the small one 180 s. The
+area includes the macros. Each fakeram7_2048x39 takes 3,387 um², so the 162
+tables of the large build take 548,690 um² and the 42 of the small build
+142,253 um². In that run the worst paths were the filter total of slice 15
+(``sum234_reg`` to ``total_reg[26]``, 5.9 ps) in the large build and a stage-4
+add of the filter of slice 3 (``product_reg`` to ``corrected01_reg[25]``,
+8.3 ps) in the small one. The paths discussed below are those of the first
+run on the RTL with the coefficient sets, before the write hold-off of
+``eb_timing`` and the masking after the first BCR changed, except where
+another run is named.
 
 .. list-table::
    :header-rows: 1
@@ -609,17 +610,17 @@ are those of the first run, except where the second is named.
      - Macros
      - Setup slack at 1,667 ps
    * - large
-     - 1,163,976 (304,361)
-     - 776,363 um²
+     - 1,169,809 (304,425)
+     - 776,612 um²
      - 162 fakeram7_2048x39, 8 fakeram7_256x256, 1 fakeram7_256x32,
        176 fakeregfile_128x64
-     - 1.8 ps (met), estimate of the layout by synthesis
+     - 5.9 ps (met), estimate of the layout by synthesis
    * - small
-     - 347,048 (89,951)
-     - 206,549 um²
+     - 341,902 (89,969)
+     - 206,199 um²
      - 42 fakeram7_2048x39, 2 fakeram7_256x256, 1 fakeram7_256x32,
        44 fakeregfile_128x64
-     - 6.8 ps (met), same estimate
+     - 8.3 ps (met), same estimate
 
 The sets add no macro. Every filter keeps a shadow and an active copy of 60
 entries of five coefficients (6,000 bits of flip-flops, against 1,500 with a
@@ -1631,7 +1632,7 @@ Known issues
        ``eb_frame`` hold at BC with 4.7 ps, and ``eb_readout`` still keeps a
        setup margin of 50 ps in repair. The slice's setup slack has moved by
        tens of picoseconds between layouts of nearly the same netlist.
-       Synthesis met the large build with 1.8 ps on the filter total. An RTL
+       Synthesis met the large build with 5.9 ps on the filter total. An RTL
        change in any of these units can tip them.
    * - CI run time
      - The last ``.ci/run`` took 39 min 33 s with other runs on the machine,

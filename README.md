@@ -6,11 +6,9 @@ identifies, calibrates and frames the samples of 240 channels (60 in the small
 build) at a fixed latency, and a triggered raw-sample readout ships a window of
 samples and results for every Level-1 accept.
 
-Release 1.1, which adds the per-bunch-position pedestal correction to
-release 1.0. The ID register reads version 1.1 (major 1, minor 1), and the
-`registers` test checks it. Since release 1.1 the block also switches
-coefficient sets by bunch-train position (below); that work is not yet a
-release, for the reason given under Known issues.
+Release 1.2, which adds the coefficient sets switched by bunch-train position
+to release 1.1 (per-bunch-position pedestal correction). The ID register reads
+version 1.2 (major 1, minor 2), and the `registers` test checks it.
 
 ```
  s_lane_data (16 lanes x 16 bit)
@@ -120,7 +118,7 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Efficiency, saturated | at least 99 % | 99.485 % (small), 99.470 % (large) | `make test` (`efficiency_sat_*`) |
 | Efficiency, unsaturated, four coefficient sets across trains | at least 99.5 % | 99.888 % (small), 99.950 % (large) | `make test` (`efficiency_sets_unsat_*`) |
 | Efficiency, saturated, four coefficient sets across trains | at least 99 % | 99.780 % (small), 99.730 % (large) | `make test` (`efficiency_sets_sat_*`) |
-| Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds (large 1.8 ps, small 6.8 ps); one whole `make pnr` run: 16 of 17 units routed with no DRC violation and met at both corners, `eb_slice` routed with no DRC violation and met setup (42.0 ps at WC) but missed hold at BC by 2.8 ps at a table macro pin (second attempt, listed below); all 17 proved equal to their RTL, every reset run passing | `make synth`, `make pnr` |
+| Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds (figures in `doc/results.rst`); one whole `make pnr` run on release 1.2: all 17 units routed with no DRC violation, met setup and hold at WC and BC (thinnest: `eb_slice` 4.8 ps setup at WC, `eb_frame` 4.7 ps hold at BC), all proved equal to their RTL, every reset run passing | `make synth`, `make pnr` |
 | Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 65 of 65 cover points hit (six line and branch exclusions, each with its reason) | `make coverage` |
 | Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved; the readout order without a bound in two halves that meet at the descriptor FIFO; 15 checks pass | `make formal` |
 | Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 113 rows in five draws: 100 killed, 11 proved equivalent, 2 waived | `make mutants` |
