@@ -69,11 +69,14 @@ unit_test = $(call sim_build,$(1),$(2),$(3))$(call sim_test,$(1),$(1),$(4),$(5))
 include dv/tests.mk
 
 # The chip-level builds take the longest, the large ones most, so they start
-# ahead of the others, and the tests given a longer time limit next.
+# ahead of the others, the testbench of the top-level tests first because
+# the longest test waits for it. The tests given a longer time limit come
+# next, the longest limit first.
 SIM_CHIP_TOPS ?= tb eb_top_smoke_tb
-SIM_CHIP_BUILDS = $(foreach build,$(SIM_BUILDS),$(if $(filter $(build.$(build).top),$(SIM_CHIP_TOPS)),$(build)))
+SIM_CHIP_BUILDS = $(foreach top,$(SIM_CHIP_TOPS),$(foreach build,$(SIM_BUILDS),$(if $(filter $(top),$(build.$(build).top)),$(build))))
 SIM_FIRST = $(foreach build,$(filter %_large,$(SIM_CHIP_BUILDS)) $(filter-out %_large,$(SIM_CHIP_BUILDS)),$(BUILD)/sim/$(build)/build.ok)
-SIM_NEXT = $(foreach test,$(TESTS),$(if $(test.$(test).timeout),$(BUILD)/test/$(test)/result))
+SIM_LIMITS = $(shell printf '%s\n' $(foreach test,$(TESTS),$(test.$(test).timeout)) | sort -n -r -u)
+SIM_NEXT = $(foreach limit,$(SIM_LIMITS),$(foreach test,$(TESTS),$(if $(filter $(limit),$(test.$(test).timeout)),$(BUILD)/test/$(test)/result)))
 
 KNOWN_FAIL := $(sort $(patsubst KNOWN_FAIL.%,%,$(filter KNOWN_FAIL.%,$(.VARIABLES))))
 UNLISTED_KNOWN_FAIL := $(filter-out $(TESTS),$(KNOWN_FAIL))
