@@ -26,7 +26,17 @@ SIM_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 # parallel.
 SIM_OPT ?= -O1
 SIM_OUTPUT_GROUPS ?= 8
-SIM_FLAGS += -MAKEFLAGS OPT_FAST=$(SIM_OPT) --output-groups $(SIM_OUTPUT_GROUPS)
+SIM_FLAGS += --output-groups $(SIM_OUTPUT_GROUPS)
+
+# Unit testbenches whose runs take a few seconds are compiled at -O0. That
+# took 59 s against 156 s at -O1 for eb_bunch_ped_tb, and the mutant rows
+# rebuild these testbenches over a hundred times. The register, timing and
+# readout runs took six times as long at -O0, so they keep -O1 with the
+# top-level tests.
+SIM_QUICK_OPT ?= -O0
+SIM_QUICK_TOPS ?= eb_ram_1r1w_tb eb_ram_1p_tb eb_crc16_step_tb eb_ped_tb eb_satdecide_tb eb_fir_tb \
+  eb_align_tb eb_bunch_ped_tb eb_frame_tb eb_bunch_learn_tb eb_spy_tb eb_top_smoke_tb
+sim_opt = $(if $(filter $(build.$(1).top),$(SIM_QUICK_TOPS)),$(SIM_QUICK_OPT),$(2))
 
 # C++ compiles go through ccache where it is installed. Most of a build is
 # the same text from one build to the next (the Verilator runtime, and every
@@ -92,7 +102,7 @@ $(BUILD)/sim/%/build.ok: FORCE
 	@rm -f $@
 	@if [ -z "$(build.$*.top)" ]; then \
 	  echo "no simulation build is named $*" > $(@D)/build.log; \
-	elif $(VERILATOR) $(SIM_FLAGS) $(build.$*.flags) --Mdir $(@D) -o sim \
+	elif $(VERILATOR) $(SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(call sim_opt,$*,$(SIM_OPT)) $(build.$*.flags) --Mdir $(@D) -o sim \
 	    --top-module $(build.$*.top) $(call file_args,$(build.$*.files)) > $(@D)/build.log 2>&1; then \
 	  touch $@; \
 	else \

@@ -6,13 +6,13 @@ COV_TIMEOUT ?= $(SIM_TIMEOUT)
 
 # The instrumented builds are compiled at -O1, which builds a little faster
 # than the default -Os and runs as fast. At -O0 the readout and register
-# runs are slower by more than the compile time it saves. The code that runs
+# runs are slower by more than the compile time it saves, but the quick unit
+# testbenches (SIM_QUICK_TOPS) take -O0 here as well. The code that runs
 # once at start-up keeps Verilator's -O0, because on a busy machine gcc took
 # 11 minutes at -O1 on one such file of the tb_small build, and 20 s at -O0,
 # and every test of that build waits for it.
 COV_OPT ?= -O1
-COV_FLAGS := --coverage-line --coverage-user -MAKEFLAGS OPT_FAST=$(COV_OPT) \
-  -MAKEFLAGS OPT_GLOBAL=$(COV_OPT)
+COV_FLAGS := --coverage-line --coverage-user -MAKEFLAGS OPT_GLOBAL=$(COV_OPT)
 
 # The large builds take two to three times the compile of the small ones,
 # and they hold no statement the small builds lack (the only generate
@@ -41,7 +41,8 @@ $(COV_DIR)/sim/%/build.ok: FORCE
 	@rm -f $@
 	@if [ -z "$(build.$*.top)" ]; then \
 	  echo "no simulation build is named $*" > $(@D)/build.log; \
-	elif $(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) $(build.$*.flags) --Mdir $(@D) -o sim \
+	elif $(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -MAKEFLAGS OPT_FAST=$(call sim_opt,$*,$(COV_OPT)) \
+	    $(build.$*.flags) --Mdir $(@D) -o sim \
 	    --top-module $(build.$*.top) $(call file_args,$(build.$*.files)) > $(@D)/build.log 2>&1; then \
 	  touch $@; \
 	else \
