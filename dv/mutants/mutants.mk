@@ -15,34 +15,30 @@ $(MUTANT_OUTCOMES): $(MUTANT_DIR)/%/outcome: FORCE
 $(MUTANT_BASELINES): $(MUTANT_DIR)/baseline/%/outcome: FORCE
 	@$(MUTANT_ENV) dv/mutants/run.sh baseline $*
 
-# A row waits for the unchanged copy of its test, whose build fills the
-# compiler cache. Most mutants then change one or two generated files and
-# reuse the rest, where a row that ran first compiled its whole model. The
-# unchanged copies of tests that share a build wait for the first of them,
-# for the same reason.
-MUTANT_ROW_TESTS := $(shell awk -F'\t' '/^m[0-9]/ { print $$1 ":" $$7 }' $(MUTANT_TABLE))
-row_id = $(firstword $(subst :, ,$(1)))
-row_test = $(lastword $(subst :, ,$(1)))
-$(foreach row,$(MUTANT_ROW_TESTS),$(eval \
-  $(MUTANT_DIR)/$(call row_id,$(row))/outcome: $(MUTANT_DIR)/baseline/$(call row_test,$(row))/outcome))
-
+# The unchanged copies of the tests run first, because their builds fill the
+# compiler cache: most mutants change one or two generated files and reuse
+# the rest. Copies of tests that share a build run one after the other for
+# the same reason. Then the rows of the chip-level testbenches and those with
+# a wider proof start ahead of the others, because they take longest. The
+# two steps are two runs of make, because make starts a target that waits
+# for another only once it has been through its whole list.
 mutant_build_tests = $(foreach test,$(MUTANT_TESTS),$(if $(filter $(1),$(test.$(test).build)),$(test)))
 $(foreach build,$(sort $(foreach test,$(MUTANT_TESTS),$(test.$(test).build))), \
   $(foreach test,$(wordlist 2,$(words $(MUTANT_TESTS)),$(call mutant_build_tests,$(build))),$(eval \
     $(MUTANT_DIR)/baseline/$(test)/outcome: $(MUTANT_DIR)/baseline/$(firstword $(call mutant_build_tests,$(build)))/outcome)))
 
-.PHONY: mutants mutants-run
-mutants-run: $(MUTANT_BASELINES) $(MUTANT_OUTCOMES)
-
-# The chip-level testbenches take the longest builds, and rows with a wider
-# proof the longest proofs, so these start ahead of the others, the
-# unchanged copies of the chip-level tests first.
 MUTANT_SCOPE_IDS := $(shell awk -F'\t' '/^m[0-9]/ { print $$1 }' dv/mutants/scopes.tsv 2> /dev/null)
 MUTANT_CHIP_TESTS := $(foreach test,$(MUTANT_TESTS),$(if $(filter $(build.$(test.$(test).build).top),$(SIM_CHIP_TOPS)),$(test)))
-MUTANT_CHIP_IDS := $(foreach row,$(MUTANT_ROW_TESTS),$(if $(filter $(call row_test,$(row)),$(MUTANT_CHIP_TESTS)),$(call row_id,$(row))))
+MUTANT_CHIP_IDS := $(shell awk -F'\t' '/^m[0-9]/ && index(" $(MUTANT_CHIP_TESTS) ", " " $$7 " ") { print $$1 }' $(MUTANT_TABLE))
+MUTANT_FIRST := $(foreach test,$(MUTANT_CHIP_TESTS),$(MUTANT_DIR)/baseline/$(test)/outcome)
+MUTANT_NEXT := $(foreach id,$(filter $(MUTANT_SCOPE_IDS) $(MUTANT_CHIP_IDS),$(MUTANT_IDS)),$(MUTANT_DIR)/$(id)/outcome)
+
+.PHONY: mutants mutants-run
+mutants-run:
+	@$(MAKE) --no-print-directory -k $(MUTANT_FIRST) $(MUTANT_BASELINES) || true
+	@$(MAKE) --no-print-directory -k $(MUTANT_NEXT) $(MUTANT_OUTCOMES) || true
+
 check.mutants.clean := $(MUTANT_DIR)
-check.mutants.first := $(foreach test,$(MUTANT_CHIP_TESTS),$(MUTANT_DIR)/baseline/$(test)/outcome)
-check.mutants.next := $(foreach id,$(filter $(MUTANT_SCOPE_IDS) $(MUTANT_CHIP_IDS),$(MUTANT_IDS)),$(MUTANT_DIR)/$(id)/outcome)
 
 mutants: checks-run
 	@$(MUTANT_ENV) MUTANT_STARTED=$(CHECK_START) dv/mutants/run.sh summary
