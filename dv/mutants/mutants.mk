@@ -35,8 +35,8 @@ MUTANT_NEXT := $(foreach id,$(filter $(MUTANT_SCOPE_IDS) $(MUTANT_CHIP_IDS),$(MU
 
 .PHONY: mutants mutants-run
 mutants-run:
-	@$(MAKE) --no-print-directory -k $(MUTANT_FIRST) $(MUTANT_BASELINES) || true
-	@$(MAKE) --no-print-directory -k $(MUTANT_NEXT) $(MUTANT_OUTCOMES) || true
+	@$(MAKE) --no-print-directory -k $(MUTANT_FIRST) $(filter-out $(MUTANT_FIRST),$(MUTANT_BASELINES)) || true
+	@$(MAKE) --no-print-directory -k $(MUTANT_NEXT) $(filter-out $(MUTANT_NEXT),$(MUTANT_OUTCOMES)) || true
 
 check.mutants.clean := $(MUTANT_DIR)
 
