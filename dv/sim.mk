@@ -30,7 +30,7 @@ SIM_FLAGS += --output-groups $(SIM_OUTPUT_GROUPS)
 
 # Unit testbenches whose runs take a few seconds are compiled at -O0. That
 # took 59 s against 156 s at -O1 for eb_bunch_ped_tb, and the mutant rows
-# rebuild these testbenches over a hundred times. The register, timing and
+# rebuild these testbenches about fifty times. The register, timing and
 # readout runs took six times as long at -O0, so they keep -O1 with the
 # top-level tests.
 SIM_QUICK_OPT ?= -O0
