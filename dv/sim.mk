@@ -26,7 +26,17 @@ SIM_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 # parallel.
 SIM_OPT ?= -O1
 SIM_OUTPUT_GROUPS ?= 8
-SIM_FLAGS += -MAKEFLAGS OPT_FAST=$(SIM_OPT) --output-groups $(SIM_OUTPUT_GROUPS)
+SIM_FLAGS += --output-groups $(SIM_OUTPUT_GROUPS)
+
+# Unit testbenches whose runs take a few seconds are compiled at -O0. That
+# took 59 s against 156 s at -O1 for eb_bunch_ped_tb, and the mutant rows
+# rebuild these testbenches about fifty times. The register, timing and
+# readout runs took six times as long at -O0, so they keep -O1 with the
+# top-level tests.
+SIM_QUICK_OPT ?= -O0
+SIM_QUICK_TOPS ?= eb_ram_1r1w_tb eb_ram_1p_tb eb_crc16_step_tb eb_ped_tb eb_satdecide_tb eb_fir_tb \
+  eb_align_tb eb_bunch_ped_tb eb_frame_tb eb_bunch_learn_tb eb_spy_tb eb_top_smoke_tb
+sim_opt = $(if $(filter $(build.$(1).top),$(SIM_QUICK_TOPS)),$(SIM_QUICK_OPT),$(2))
 
 # C++ compiles go through ccache where it is installed. Most of a build is
 # the same text from one build to the next (the Verilator runtime, and every
@@ -69,11 +79,14 @@ unit_test = $(call sim_build,$(1),$(2),$(3))$(call sim_test,$(1),$(1),$(4),$(5))
 include dv/tests.mk
 
 # The chip-level builds take the longest, the large ones most, so they start
-# ahead of the others, and the tests given a longer time limit next.
+# ahead of the others, the testbench of the top-level tests first because
+# the longest test waits for it. The tests given a longer time limit come
+# next, the longest limit first.
 SIM_CHIP_TOPS ?= tb eb_top_smoke_tb
-SIM_CHIP_BUILDS = $(foreach build,$(SIM_BUILDS),$(if $(filter $(build.$(build).top),$(SIM_CHIP_TOPS)),$(build)))
+SIM_CHIP_BUILDS = $(foreach top,$(SIM_CHIP_TOPS),$(foreach build,$(SIM_BUILDS),$(if $(filter $(top),$(build.$(build).top)),$(build))))
 SIM_FIRST = $(foreach build,$(filter %_large,$(SIM_CHIP_BUILDS)) $(filter-out %_large,$(SIM_CHIP_BUILDS)),$(BUILD)/sim/$(build)/build.ok)
-SIM_NEXT = $(foreach test,$(TESTS),$(if $(test.$(test).timeout),$(BUILD)/test/$(test)/result))
+SIM_LIMITS = $(shell printf '%s\n' $(foreach test,$(TESTS),$(test.$(test).timeout)) | sort -n -r -u)
+SIM_NEXT = $(foreach limit,$(SIM_LIMITS),$(foreach test,$(TESTS),$(if $(filter $(limit),$(test.$(test).timeout)),$(BUILD)/test/$(test)/result)))
 
 KNOWN_FAIL := $(sort $(patsubst KNOWN_FAIL.%,%,$(filter KNOWN_FAIL.%,$(.VARIABLES))))
 UNLISTED_KNOWN_FAIL := $(filter-out $(TESTS),$(KNOWN_FAIL))
@@ -89,7 +102,7 @@ $(BUILD)/sim/%/build.ok: FORCE
 	@rm -f $@
 	@if [ -z "$(build.$*.top)" ]; then \
 	  echo "no simulation build is named $*" > $(@D)/build.log; \
-	elif $(VERILATOR) $(SIM_FLAGS) $(build.$*.flags) --Mdir $(@D) -o sim \
+	elif $(VERILATOR) $(SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(call sim_opt,$*,$(SIM_OPT)) $(build.$*.flags) --Mdir $(@D) -o sim \
 	    --top-module $(build.$*.top) $(call file_args,$(build.$*.files)) > $(@D)/build.log 2>&1; then \
 	  touch $@; \
 	else \
