@@ -44,6 +44,9 @@ version 1.2 (major 1, minor 2), and the `registers` test checks it.
   4 jet-element lanes) and `NUM_SLICES=4` (60 channels, 3 and 1 lanes).
 - Lane lock to the frame marker, skew of 0 to 14 cycles, even parity with
   per-channel masking and sticky flags, coarse delay of 0 to 15 crossings.
+  Every sample up to the second crossing after the first BCR after reset is
+  masked, so the crossing that this BCR cuts short never pairs a result with
+  another channel.
 - Pedestal subtraction with a tracker on empty crossings, five-tap filter with a
   split multiply, peak finder, saturation identification with veto, a
   programmable decision table and final veto, calibration to 10-bit ET.
