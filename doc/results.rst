@@ -18,7 +18,8 @@ Summary
 -------
 
 The figures below come from Verilator 5.052 runs with seed 1, started through
-the make rules of the test list, in one ``.ci/run`` of the release RTL.
+the make rules of the test list, in one ``.ci/run`` on a clean clone of the
+release 1.2 code (commit 6fafdf6) with an empty HOME.
 
 .. list-table::
    :header-rows: 1
@@ -38,59 +39,59 @@ the make rules of the test list, in one ``.ci/run`` of the release RTL.
      - ``latency_small``, ``latency_large``
    * - PF-02 throughput
      - no accept lost, busy on under 1 % of crossings
-     - 2,597 of 2,597 accepts out as events, none flagged, busy on 0 of 100,260
+     - 2,606 of 2,606 accepts out as events, none flagged, busy on 0 of 100,266
        crossings
      - small
      - ``throughput_small``
    * - PF-02 throughput
      - as above
-     - 512 of 512 accepts out as events, none flagged, busy on 0 of 21,041
+     - 546 of 546 accepts out as events, none flagged, busy on 0 of 21,056
        crossings
      - large
      - ``throughput_large``
    * - PF-03 efficiency
      - at least 99.5 % of unsaturated pulses in the right crossing
-     - 99.945 % of 60,000 pulses
+     - 99.967 % of 60,000 pulses
      - small
      - ``efficiency_unsat_small``
    * - PF-03 efficiency
      - as above
-     - 99.918 % of 60,000 pulses
+     - 99.963 % of 60,000 pulses
      - large
      - ``efficiency_unsat_large``
    * - PF-03 efficiency, train baseline
      - at least 99.5 % of unsaturated pulses in the right crossing, on a
        baseline that follows the bunch trains, after learning, with the
        correction applied
-     - 99.932 % of 60,000 pulses (87.907 % without the correction)
+     - 99.908 % of 60,000 pulses (89.108 % without the correction)
      - small
      - ``efficiency_bunch_small``
    * - PF-03 efficiency, train baseline
      - as above
-     - 99.933 % of 60,000 pulses (88.578 % without the correction)
+     - 99.925 % of 60,000 pulses (88.488 % without the correction)
      - large
      - ``efficiency_bunch_large``
    * - PF-04 efficiency
      - at least 99 % of pulses from 1.5 to 50 times saturation in the right
        crossing
-     - 99.485 % of 20,000 pulses
+     - 99.405 % of 20,000 pulses
      - small
      - ``efficiency_sat_small``
    * - PF-04 efficiency
      - as above
-     - 99.470 % of 20,000 pulses
+     - 99.495 % of 20,000 pulses
      - large
      - ``efficiency_sat_large``
    * - PF-03 efficiency, four coefficient sets
      - at least 99.5 % of unsaturated pulses in the right crossing, with four
        sets in use across bunch trains
-     - 99.888 % of 60,000 pulses (small), 99.950 % (large)
+     - 99.917 % of 60,000 pulses (small), 99.925 % (large)
      - small, large
      - ``efficiency_sets_unsat_small``, ``efficiency_sets_unsat_large``
    * - PF-04 efficiency, four coefficient sets
      - at least 99 % of pulses from 1.5 to 50 times saturation in the right
        crossing, with four sets in use
-     - 99.780 % of 20,000 pulses (small), 99.730 % (large)
+     - 99.745 % of 20,000 pulses (small), 99.770 % (large)
      - small, large
      - ``efficiency_sets_sat_small``, ``efficiency_sets_sat_large``
 
@@ -157,16 +158,16 @@ after reset to the end of the accepts.
      - Crossings with busy
    * - small
      - 100,000
-     - 2,597
-     - 2,597
+     - 2,606
+     - 2,606
      - 0
-     - 0 of 100,260
+     - 0 of 100,266
    * - large
      - 20,000
-     - 512
-     - 512
+     - 546
+     - 546
      - 0
-     - 0 of 21,042
+     - 0 of 21,056
 
 Busy never rose at the target load. The large build has the busier stream: a
 363-beat event every 40 crossings (600 cycles) needs about 76 % of the cycles in
@@ -199,12 +200,6 @@ grid step. Our first runs used a 0.25 ns grid that included the boundary, and
 PF-03 came out at 99.48 % on 6,000 pulses, almost all misses at exactly
 -12.5 ns.
 
-The tables from here to the end of this section come from the runs before the
-reset tree, which moved the start of the front end by two cycles and with it
-the noise and phases that each pulse draws. In the release run PF-03 gave
-99.945 % (59,967 of 60,000) on the small build and 99.918 % (59,951 of 60,000)
-on the large one, and PF-04 gave the same counts as below.
-
 .. list-table:: Headline figures, seed 1
    :header-rows: 1
 
@@ -213,25 +208,27 @@ on the large one, and PF-04 gave the same counts as below.
      - Large build
      - NumPy study
    * - PF-03: uniform 10 sigma to saturation, random phase
-     - 99.933 % (59,960 of 60,000)
-     - 99.935 % (59,961 of 60,000)
+     - 99.967 % (59,980 of 60,000)
+     - 99.963 % (59,978 of 60,000)
      - 99.916 %
    * - Log-uniform 10 sigma to saturation, random phase
-     - 98.520 % (19,704 of 20,000)
-     - 98.525 % (19,705 of 20,000)
+     - 98.595 % (19,719 of 20,000)
+     - 98.375 % (19,675 of 20,000)
      - 98.521 %
    * - PF-04: log-uniform 1.5 to 50 times saturation, phase -7 ns ± 5 ns
-     - 99.485 % (19,897 of 20,000)
-     - 99.470 % (19,894 of 20,000)
+     - 99.405 % (19,881 of 20,000)
+     - 99.495 % (19,899 of 20,000)
      - 99.450 %
    * - Log-uniform 1.5 to 50 times saturation, random phase
-     - 80.930 % (8,093 of 10,000)
-     - 80.550 % (8,055 of 10,000)
+     - 81.050 % (8,105 of 10,000)
+     - 81.370 % (8,137 of 10,000)
      - 81.103 %
 
-The RTL figures agree with the NumPy study of ``bcid_settings.rst`` within one
-and a half standard errors. The binomial error of the RTL figure is about
-0.011 % for PF-03 and 0.05 % for PF-04.
+The log-uniform and saturated figures agree with the NumPy study of
+``bcid_settings.rst`` within 1.6 standard errors, counting the errors of both.
+PF-03 comes out about 0.05 % above the study on both builds, about five
+standard errors, and we have not looked for the cause. The binomial error of
+the RTL figure is about 0.008 % for PF-03 and 0.05 % for PF-04.
 
 .. list-table:: Unsaturated pulses per amplitude bin, small build
    :header-rows: 1
@@ -240,32 +237,32 @@ and a half standard errors. The binomial error of the RTL figure is about
      - Uniform spectrum
      - Log-uniform spectrum
    * - 10 to 15
-     - 93.0 % (40 of 43)
-     - 92.4 % (1,066 of 1,154)
+     - 88.889 % (32 of 36)
+     - 91.449 % (1,048 of 1,146)
    * - 15 to 20
-     - 92.0 % (23 of 25)
-     - 94.4 % (799 of 846)
+     - 100.000 % (36 of 36)
+     - 94.731 % (827 of 873)
    * - 20 to 30
-     - 97.0 % (65 of 67)
-     - 95.4 % (1,152 of 1,207)
+     - 97.701 % (85 of 87)
+     - 96.962 % (1,213 of 1,251)
    * - 30 to 50
-     - 96.1 % (172 of 179)
-     - 97.7 % (1,518 of 1,553)
+     - 98.684 % (150 of 152)
+     - 97.095 % (1,504 of 1,549)
    * - 50 to 100
-     - 99.2 % (362 of 365)
-     - 98.2 % (2,082 of 2,121)
+     - 98.966 % (383 of 387)
+     - 98.483 % (2,012 of 2,043)
    * - 100 to 300
-     - 99.27 % (1,501 of 1,512)
-     - 99.33 % (3,275 of 3,297)
+     - 99.790 % (1,423 of 1,426)
+     - 99.431 % (3,323 of 3,342)
    * - 300 to 1000
-     - 99.83 % (5,252 of 5,261)
-     - 99.78 % (3,669 of 3,677)
+     - 99.942 % (5,200 of 5,203)
+     - 99.887 % (3,543 of 3,547)
    * - 1000 to 3000
-     - 99.98 % (14,746 of 14,749)
-     - 99.94 % (3,232 of 3,234)
+     - 99.987 % (14,891 of 14,893)
+     - 100.000 % (3,273 of 3,273)
    * - 3000 to saturation
-     - 100 % (37,799)
-     - 100 % (2,911)
+     - 100.000 % (37,780 of 37,780)
+     - 100.000 % (2,976 of 2,976)
 
 .. list-table:: Saturated pulses per amplitude bin, small build
    :header-rows: 1
@@ -274,32 +271,33 @@ and a half standard errors. The binomial error of the RTL figure is about
      - Tuned phase
      - Random phase
    * - 1.5 to 2
-     - 93.68 % (1,527 of 1,630)
-     - 41.9 % (339 of 809)
+     - 92.717 % (1,515 of 1,634)
+     - 41.763 % (360 of 862)
    * - 2 to 3
-     - 100 % (2,318)
-     - 58.6 % (674 of 1,151)
+     - 100.000 % (2,337 of 2,337)
+     - 56.446 % (648 of 1,148)
    * - 3 to 5
-     - 100 % (2,912)
-     - 70.5 % (1,057 of 1,500)
+     - 100.000 % (2,956 of 2,956)
+     - 73.231 % (1,045 of 1,427)
    * - 5 to 10
-     - 100 % (3,950)
-     - 83.5 % (1,664 of 1,993)
+     - 100.000 % (3,933 of 3,933)
+     - 83.708 % (1,639 of 1,958)
    * - 10 to 20
-     - 100 % (3,860)
-     - 92.6 % (1,847 of 1,995)
+     - 100.000 % (3,998 of 3,998)
+     - 92.540 % (1,811 of 1,957)
    * - 20 to 50
-     - 100 % (5,330)
-     - 98.4 % (2,512 of 2,552)
+     - 100.000 % (5,142 of 5,142)
+     - 98.263 % (2,602 of 2,648)
 
 The tests print every miss of the headline figure (amplitude, phase of the
 maximum from the sampling instant of the right crossing, right crossing and the
 identified crossings) and the first 40 misses of the other figure. On the small
-build the 40 misses of PF-03 all lie within 3.2 ns of a crossing boundary, 30 of
-them one crossing early and 10 one crossing late. The excess of early misses
-comes from the tie rule: where ``y[n-1]`` and ``y[n]`` are equal after the drop,
-the peak goes to the first. All 103 misses of PF-04 are pulses below 1.75 times
-saturation placed one crossing late, as the study predicts.
+build the 20 misses of PF-03 all lie within 5.3 ns of a crossing boundary (18
+of them within 1.9 ns), 13 of them one crossing early and 7 one crossing late.
+The excess of early misses comes from the tie rule: where ``y[n-1]`` and
+``y[n]`` are equal after the drop, the peak goes to the first. All 119 misses
+of PF-04 are pulses below 1.75 times saturation placed one crossing late, as
+the study predicts.
 
 Bunch-position correction
 -------------------------
@@ -310,7 +308,7 @@ orbits of 40 crossings). Every channel is first learned with ``k = 3``; the test
 reads INSTALL_COUNT (60 on the small build, 240 on the large) and stops the
 learning. The pulses then run with the correction applied, and the same pulses
 run again without it a whole number of orbits later, so that each meets the same
-baseline. The figures come from ``make test`` on the current RTL.
+baseline. The figures come from the ``.ci/run`` of the summary.
 
 .. list-table::
    :header-rows: 1
@@ -320,19 +318,19 @@ baseline. The figures come from ``make test`` on the current RTL.
      - No correction
      - Test
    * - small
-     - 99.932 % (59,959 of 60,000)
-     - 87.907 % (52,744 of 60,000)
+     - 99.908 % (59,945 of 60,000)
+     - 89.108 % (53,465 of 60,000)
      - ``efficiency_bunch_small``
    * - large
-     - 99.933 % (59,960 of 60,000)
-     - 88.578 % (53,147 of 60,000)
+     - 99.925 % (59,955 of 60,000)
+     - 88.488 % (53,093 of 60,000)
      - ``efficiency_bunch_large``
 
-With the learned table subtracted the figure is within 0.02 % of the
+With the learned table subtracted the figure is within 0.06 % of the
 flat-baseline figure of PF-03 on each build. The misses without the correction
 were not sorted by cause.
 The runs also count the identifications that fall outside every pulse window
-(53,645 on the small build and 844,566 on the large); these lie outside the
+(53,571 on the small build and 843,726 on the large); these lie outside the
 scored windows, and we did not check in which phase of the test they occur.
 
 ``learn_crosscheck`` runs ``bunch_learn_small`` with the model's learning dump on
@@ -356,8 +354,8 @@ matched filter (199, 362, 479, 235, 0), a three-tap filter (0, 380, 511, 310,
 at the shared drop of 8. The right crossing of a pulse is the one that a
 noise-free copy of the reference model identifies with the sets actually
 assigned to its crossings (R21). Pulses whose decision window holds a change of
-set are also counted as a bin of their own. The figures come from
-``make test`` on the current RTL (seed 1).
+set are also counted as a bin of their own. The figures come from the
+``.ci/run`` of the summary (seed 1).
 
 .. list-table::
    :header-rows: 1
@@ -369,31 +367,31 @@ set are also counted as a bin of their own. The figures come from
      - Test
    * - PF-03, uniform from 10 sigma to saturation, random phase
      - small
-     - 99.888 % (59,933 of 60,000)
-     - 99.878 % (28,646 of 28,681)
+     - 99.917 % (59,950 of 60,000)
+     - 99.902 % (32,782 of 32,814)
      - ``efficiency_sets_unsat_small``
    * - PF-03, as above
      - large
-     - 99.950 % (59,970 of 60,000)
-     - 99.954 % (30,714 of 30,728)
+     - 99.925 % (59,955 of 60,000)
+     - 99.919 % (29,651 of 29,675)
      - ``efficiency_sets_unsat_large``
    * - PF-04, 1.5 to 50 times saturation, tuned phase with ±5 ns jitter
      - small
-     - 99.780 % (19,956 of 20,000)
-     - 99.629 % (9,937 of 9,974)
+     - 99.745 % (19,949 of 20,000)
+     - 99.611 % (9,974 of 10,013)
      - ``efficiency_sets_sat_small``
    * - PF-04, as above
      - large
-     - 99.730 % (19,946 of 20,000)
-     - 99.599 % (9,945 of 9,985)
+     - 99.770 % (19,954 of 20,000)
+     - 99.689 % (9,943 of 9,974)
      - ``efficiency_sets_sat_large``
 
 Both targets are met on both builds. The tests also print figures that are not
-held against a target. For the log-uniform spectrum of PF-03 they are 98.525 %
-(small) and 98.675 % (large), and for PF-04 at random phase 99.390 % and
-99.580 %. Against the crossing nearest the pulse maximum, which is the wrong
-reference for an asymmetric pulse, PF-03 gives 86.025 % and 87.572 % and PF-04
-at the tuned phase 99.235 % and 99.165 %. Note that the noise-free reference
+held against a target. For the log-uniform spectrum of PF-03 they are 98.550 %
+on both builds, and for PF-04 at random phase 99.620 % (small) and 99.480 %
+(large). Against the crossing nearest the pulse maximum, which is the wrong
+reference for an asymmetric pulse, PF-03 gives 88.067 % and 87.197 % and PF-04
+at the tuned phase 99.235 % and 99.115 %. Note that the noise-free reference
 cannot see a systematic shift that the filter itself makes, so for PF-04 the
 figure against the pulse maximum is the one that would show it. Most PF-04
 misses are a second identification about ten crossings after a large saturated

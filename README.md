@@ -115,12 +115,12 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
 | Latency | ET within 8 crossings (120 cycles) of its peak sample's input word | at most 115 cycles, ET of crossing n always in the frame of crossing n (header at T0(n)+105), both builds | `make test` (`latency_small`, `latency_large`) |
-| Readout throughput | no accept lost, busy under 1 % of crossings | small 2,597 of 2,597 accepts, busy 0 %; large 512 of 512, busy 0 % | `make test` (`throughput_small`, `throughput_large`) |
-| Efficiency, unsaturated | at least 99.5 % | 99.945 % (small), 99.918 % (large) | `make test` (`efficiency_unsat_*`) |
-| Efficiency, unsaturated, train baseline | at least 99.5 % | with the learned correction 99.932 % (small), 99.933 % (large); without it 87.907 % and 88.578 % | `make test` (`efficiency_bunch_*`) |
-| Efficiency, saturated | at least 99 % | 99.485 % (small), 99.470 % (large) | `make test` (`efficiency_sat_*`) |
-| Efficiency, unsaturated, four coefficient sets across trains | at least 99.5 % | 99.888 % (small), 99.950 % (large) | `make test` (`efficiency_sets_unsat_*`) |
-| Efficiency, saturated, four coefficient sets across trains | at least 99 % | 99.780 % (small), 99.730 % (large) | `make test` (`efficiency_sets_sat_*`) |
+| Readout throughput | no accept lost, busy under 1 % of crossings | small 2,606 of 2,606 accepts, busy 0 %; large 546 of 546, busy 0 % | `make test` (`throughput_small`, `throughput_large`) |
+| Efficiency, unsaturated | at least 99.5 % | 99.967 % (small), 99.963 % (large) | `make test` (`efficiency_unsat_*`) |
+| Efficiency, unsaturated, train baseline | at least 99.5 % | with the learned correction 99.908 % (small), 99.925 % (large); without it 89.108 % and 88.488 % | `make test` (`efficiency_bunch_*`) |
+| Efficiency, saturated | at least 99 % | 99.405 % (small), 99.495 % (large) | `make test` (`efficiency_sat_*`) |
+| Efficiency, unsaturated, four coefficient sets across trains | at least 99.5 % | 99.917 % (small), 99.925 % (large) | `make test` (`efficiency_sets_unsat_*`) |
+| Efficiency, saturated, four coefficient sets across trains | at least 99 % | 99.745 % (small), 99.770 % (large) | `make test` (`efficiency_sets_sat_*`) |
 | Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds (figures in `doc/results.rst`); one whole `make pnr` run on release 1.2: all 17 units routed with no DRC violation, met setup and hold at WC and BC (thinnest: `eb_slice` 4.8 ps setup at WC, `eb_frame` 4.7 ps hold at BC), all proved equal to their RTL, every reset run passing | `make synth`, `make pnr` |
 | Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 65 of 65 cover points hit (six line and branch exclusions, each with its reason) | `make coverage` |
 | Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved; the readout order without a bound in two halves that meet at the descriptor FIFO; 15 checks pass | `make formal` |
