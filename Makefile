@@ -68,15 +68,11 @@ checks-run:
 	@rm -rf $(foreach goal,$(CHECK_RUN_GOALS),$(check.$(goal).clean))
 	@mkdir -p $(BUILD) && touch $(CHECK_START)
 	@$(if $(filter test test-second coverage,$(CHECK_RUN_GOALS)),$(SUB_MAKE) $(CHECK_INPUTS) || true)
-	@$(SUB_MAKE) $(if $(filter test,$(CHECK_RUN_GOALS)),checks-run.test-large) \
-	  $(foreach goal,$(CHECK_PRIORITY),$(if $(filter $(goal),$(CHECK_RUN_GOALS)),checks-run.$(goal))) || true
+	@$(SUB_MAKE) $(foreach goal,$(CHECK_PRIORITY),$(if $(filter $(goal),$(CHECK_RUN_GOALS)),checks-run.$(goal))) || true
 
 checks-run.%: FORCE
-	@$(MAKE) --no-print-directory -k $(addprefix -o ,$(CHECK_INPUTS) $(check.$*.skip)) \
+	@$(MAKE) --no-print-directory -k $(addprefix -o ,$(CHECK_INPUTS)) \
 	  $(check.$*.first) $(check.$*.next) $*-run || true
-
-checks-run.test-large: FORCE
-	@$(MAKE) --no-print-directory -k $(addprefix -o ,$(CHECK_INPUTS)) $(SIM_LARGE_RUN) || true
 
 # lint
 
@@ -117,16 +113,6 @@ endif
 check.test.clean := $(TEST_RESULTS)
 check.test.first = $(SIM_FIRST)
 check.test.next = $(SIM_NEXT)
-
-# The tests of the large top-level testbench run in a sub-make of their own,
-# those with a longer time limit first, so that they start as soon as their
-# build is done. In the sub-make of the whole goal the longest of them started
-# 16 minutes after its build had finished, once make had been through every
-# other test of the goal.
-SIM_LARGE_TESTS = $(foreach test,$(TESTS),$(if $(filter tb_large,$(test.$(test).build)),$(BUILD)/test/$(test)/result))
-SIM_LARGE_RUN = $(BUILD)/sim/tb_large/build.ok $(filter $(SIM_LARGE_TESTS),$(SIM_NEXT)) \
-  $(filter-out $(SIM_NEXT),$(SIM_LARGE_TESTS))
-check.test.skip = $(SIM_LARGE_RUN)
 
 test: checks-run
 	@dv/scripts/summarize.sh --started $(CHECK_START) --goal test "" $(BUILD)/test $(TESTS)

@@ -141,9 +141,6 @@ $(foreach test,$(TARGET_TESTS),$(call sim_test, $(test)_large, tb_large, +TEST=$
 test.throughput_small.timeout := 900
 test.throughput_large.timeout := 900
 test.efficiency_bunch_large.timeout := 1800
-# Each of its 15 rounds waits for the first wrap of the free-running crossing
-# number, so the large run takes about four minutes.
-test.sets_first_bcr_large.timeout := 900
 
 .PHONY: target-report
 target-report:
