@@ -534,16 +534,65 @@ other work, builds not included:
 CI run time
 ~~~~~~~~~~~
 
-One ``.ci/run`` on a clean clone of the RTL with the coefficient sets (commit
-3ef6695), with an empty ``HOME``, took 2,373 s (39 min 33 s) on this 8-core
-machine and every goal passed: lint 4, test 146, test-second 60, elab 2,
-coverage 79, formal 15 and mutants 113 checks, none failed. The last checks
-of test, mutants and coverage ended 2,211 s, 2,363 s and 1,655 s after the
-checks started. For about the first 25 minutes a synthesis run on three
-threads and two layouts on two cores ran beside it, so this figure is not one
-of a quiet machine. Either way it misses the half hour that the requirements
-aim at, and the known issues list it. The figures below are those of
-release 1.1.
+Release 1.2 was measured with ``.ci/run`` on a clean clone, with an empty
+``HOME`` (so an empty compiler cache) and nothing else running on this 8-core
+machine, started as ``HOME=EMPTY_DIR CI=true bash .ci/run`` in the clone and
+timed from start to exit. Every goal passed in both runs below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Wall time
+     - Last check of each goal (s after the checks started)
+   * - 6fafdf6
+     - 1,848 s (30 min 48 s)
+     - elab 6, lint 34, test-second 458, formal 743, coverage 1,409,
+       mutants 1,810, test 1,835
+   * - 53a063e
+     - 1,960 s (32 min 40 s)
+     - elab 7, lint 40, test-second 524, formal 1,117, test 1,399,
+       coverage 1,591, mutants 1,949
+
+Both miss the half hour that the requirements aim at, the first by 48 s, and
+the known issues list it with the better figure. The run is bound by its total
+work rather than by one long chain. Before the changes below, a run of the
+same checks with four job slots, on a machine that a layout shared, spent
+13,514 s of processor time, and the quiet 8-core run of the previous landing
+took 1,996 s. The mutant rows are about half of the work, then the testbench
+builds of the test and coverage goals.
+
+The changes keep every test, mutant row, proof and coverage goal, with the same
+stimulus, seeds, depths and assertions:
+
+* The miter proofs of the mutant rows merge equal registers with ABC's
+  ``&scorr`` instead of ``scorr`` before the property engine. On the filter
+  miter of m77 that step took 16 s instead of 852 s, and the whole row 538 s
+  instead of 1,443 s. All ten rows with a miter proof still pass.
+* The mutant goal runs the unchanged copies of its tests first, in a make of
+  its own, which fills the compiler cache for the rows (88 of the 113 rows
+  change only one to four generated files), and then the chip-level and
+  wider-proof rows ahead of the others. With four job slots the mutant goal
+  alone took 24 min 54 s from an empty cache, with 4,790 s in its rows
+  against 6,766 s before.
+* Unit testbenches whose runs take seconds compile at ``-O0`` (``SIM_QUICK_TOPS``
+  in ``dv/sim.mk``). ``eb_bunch_ped_tb`` built in 59 s against 156 s. The
+  register, timing and readout testbenches and the top-level testbench keep
+  ``-O1``, because their runs took up to six times as long at ``-O0``.
+* The test goal builds the top-level testbench of the large build first and
+  then starts the tests with the longest time limit.
+
+In the first run ``efficiency_bunch_large`` (370 s) still started 16 minutes
+after its build was done, because make starts a goal whose build has finished
+only after it has been through every other test of the goal. The second run
+tried the tests of the large testbench in a make of their own, which started
+that test as soon as its build was done, but the mutant rows then started
+later and ended later, and the run took 1,960 s. That change was taken back,
+so the code as it stands is that of the first run. The two
+tests added in this release, ``sets_first_bcr`` and ``commit_first_bcr``, add
+about 450 s of work (the large ``sets_first_bcr`` alone takes about four
+minutes, because each of its rounds waits for the first wrap of the
+free-running crossing number).
 
 One ``.ci/run`` on a clean clone of release 1.1, with an empty ``HOME``, took
 1,190 s (19 min 50 s) on this 8-core machine with no other work running, and
@@ -1633,11 +1682,11 @@ Known issues
        Synthesis met the large build with 5.9 ps on the filter total. An RTL
        change in any of these units can tip them.
    * - CI run time
-     - The last ``.ci/run`` took 39 min 33 s with other runs on the machine,
-       against the half hour aimed at (release 1.1 took 19 min 50 s alone).
-       The added top-level tests on both builds and the longer filter proof
-       of mutant m77 account for most of the growth; no second attempt was
-       made.
+     - The quiet ``.ci/run`` of release 1.2 took 30 min 48 s (1,848 s) on an
+       8-core machine, 48 s past the half hour that the requirements aim at,
+       after two attempts (the second took 1,960 s and its change was taken
+       back). The run is bound by its total work, about half of it the mutant
+       rows (see Verification runs, CI run time).
    * - Coverage of the large build
      - ``make coverage`` takes the small build and the unit tests only, because
        the instrumented large-build testbench did not finish compiling in 32

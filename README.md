@@ -129,22 +129,17 @@ All figures are in `doc/results.rst`, with the test that measured each.
 ## Known issues
 
 The full list, with reasons, is in `doc/results.rst` (Known issues). None of
-them is a failing test, a hang or data corruption. The one that keeps the
-coefficient sets from being a release: in the whole layout run `eb_slice`
-misses hold at the fast corner by 2.8 ps at the write-data pin of a table
-macro, after two attempts. In short, the others: the latency is identical for
-every channel in crossings but not in cycles (95 to 115, fixed per channel);
-an accept is lost, and counted, only past the specification's overflow limit
-of 64 waiting runs; some status timing is left open by the interface, so the
-model accepts a window there; windows of 1 and 2 samples without zero
-suppression leave at under one beat per cycle; the layout margins of
-`eb_bunch_ped`, `eb_frame` and `eb_readout` and the synthesis margin of the
-large build are thin; coverage is measured on the small build; mutant row m65
-is the second waived row; a software table write and the learning status have
-windows in which the model accepts either value; an eqy pass is not trusted
-alone; the set of a filter output whose samples straddle the first BCR after
-reset, and a COMMIT write in the cycle of that BCR, are specified but not
-compared by a test; the last `.ci/run` took 39.5 minutes, past the half hour
-aimed at. The block is laid out unit by
+them is a failing test, a hang, data corruption or a missing feature of this
+release. In short: the latency is identical for every channel in crossings but
+not in cycles (95 to 115, fixed per channel); an accept is lost, and counted,
+only past the specification's overflow limit of 64 waiting runs; some status
+timing is left open by the interface, so the model accepts a window there;
+windows of 1 and 2 samples without zero suppression leave at under one beat
+per cycle; the layout margins of `eb_slice`, `eb_frame` and `eb_readout` and
+the synthesis margin of the large build are thin; coverage is measured on the
+small build; mutant row m65 is the second waived row; a software table write
+and the learning status have windows in which the model accepts either value;
+an eqy pass is not trusted alone; the quiet `.ci/run` of release 1.2 took
+30 min 48 s, 48 s past the half hour aimed at, after two attempts. The block is laid out unit by
 unit from one config and SDC, because the small build is far past 40,000
 cells.
