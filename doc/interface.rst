@@ -5,7 +5,9 @@ Eyebright-PPR takes the samples of 240 calorimeter trigger towers (60 in the sma
 build), filters them, finds the bunch crossing of every pulse, calibrates it to a
 10-bit transverse energy, and ships the energies and 2x2 jet-element sums in
 fixed-latency frames. A triggered readout keeps the last 128 crossings of samples
-and results and ships a window of them for every Level-1 accept.
+and results and ships a window of them for every Level-1 accept. In oversampled
+mode pairs of lanes carry samples taken at 80 MHz, and the block also measures
+the time of every pulse inside its crossing.
 
 Everything the block shows at its ports and registers is defined here. The
 reference model and the tests are written from this document alone. Widths,
@@ -284,8 +286,8 @@ Fixed latency
 ~~~~~~~~~~~~~
 
 The header word of the frame of crossing ``n`` leaves in cycle ``T0(n) + 105`` on
-every output lane, for both builds, with every skew in the window, and after
-every reset and reconfiguration. Payload word ``k`` (1 to 13) leaves in
+every output lane, for both builds, in both input modes, with every skew in the
+window, and after every reset and reconfiguration. Payload word ``k`` (1 to 13) leaves in
 ``T0(n) + 105 + k`` and the CRC in ``T0(n) + 119``. The last payload word leaves
 118 cycles after the nominal arrival of the channel-0 word of its crossing. A
 coarse delay of ``D`` crossings adds ``15D`` cycles to the age of the data, not
@@ -504,6 +506,9 @@ The tower ET of ``n`` is the ET field when ``id[n]`` is set, else 0.
    * - 15
      - zero
 
+In an oversampled crossing a partner channel sends a time word in place of this
+result word (see Oversampled input mode, Time word).
+
 .. list-table:: Sample word (16 bits, one per channel and crossing)
    :header-rows: 1
 
@@ -522,7 +527,8 @@ Jet elements and total
 Jet element ``k`` is the sum of the tower ETs of global channels ``4k`` to
 ``4k+3`` (12 bits). It is 4095 when any of those towers is 1023. The crossing
 total is the sum of all jet elements (24 bits), and it is 0xFFFFFF when any jet
-element is 4095.
+element is 4095. In oversampled crossings the partner channels are left out
+(see Oversampled input mode, Sums, frames and rate meters).
 
 Bunch-position correction
 -------------------------
@@ -567,7 +573,9 @@ after reset) the bits that hold for
 #. The installed bit of channel ``c`` is cleared when a commit at ``B`` changes
    any of the channel's coefficients ``a0`` to ``a4`` of any of its four sets,
    its drop count, its coarse delay or its pedestal set-up (``PED_CONFIG`` or a
-   committed ``PED_LOAD``).
+   committed ``PED_LOAD``). The installed bit of every channel of an odd
+   slice (every partner channel) is also cleared when a commit at ``B``
+   changes ``INPUT_MODE``, because its table was learned on another signal.
    A commit that writes the values already in force changes nothing, except
    that a committed ``PED_LOAD`` always counts as a change.
 #. Otherwise the installed bit is set when a learning install of the channel
@@ -828,6 +836,357 @@ at ``0x8000 + 0x400*s + 0x40*c + 0x10*k + 4*w`` for set ``k`` (1 to 3) of
 channel ``c`` (0 to 14) of slice ``s`` (see Register map). After reset every
 set holds the coefficients of set 0 after reset (``a2 = 1``, the others 0).
 
+Oversampled input mode
+----------------------
+
+Some detector regions are read by ADCs that sample at 80 MHz, twice per
+crossing, so that the time of a pulse inside its crossing can be measured. In
+oversampled mode the input lanes work in pairs. Lane ``2p`` carries the samples
+of its 15 channels taken at the sampling instant of each crossing (the on-time
+samples), exactly as in normal mode, and lane ``2p+1`` carries samples of the
+same 15 channels taken 12.5 ns later (the late samples). Slice ``2p``, the
+primary, processes the on-time samples as in normal mode. Slice ``2p+1``, the
+partner, filters the late samples, measures the time of every pulse that the
+primary identifies and sends that time in place of an energy. A pair serves 15
+channels instead of 30, so the large build has 120 oversampled channels and the
+small build 30.
+
+Mode
+~~~~
+
+The mode is ``INPUT_MODE.oversampled``, one shadow bit for the whole block: 0
+is normal mode (the value after reset) and 1 oversampled mode. A commit at
+``B`` that changes the bit gives crossing ``B`` and every later crossing the
+new mode, while ``B-1`` and earlier keep the old one. The mode of a crossing is
+fixed when the timing unit starts it. Each rule of this section applies to a
+crossing ``n`` that is oversampled: to the partner's result word of ``n``, to
+the sums and the frame of ``n``, to the rate meters at ``n``, and to the header
+of an event whose central crossing is ``n``. Crossings in normal mode are
+processed as the rest of this document describes, on the odd lanes as well.
+
+Lane pairs
+~~~~~~~~~~
+
+Word ``(n, c)`` of lane ``2p+1`` holds the sample of channel ``c`` taken 12.5
+ns after the on-time sample that word ``(n, c)`` of lane ``2p`` holds. It has
+the format of every input word, carries the frame marker on channel 0 of
+crossing 0, and is nominally due in the same cycle, ``T0(n) + c``. The block
+locks, checks and aligns each lane of a pair on its own, so each lane must meet
+the skew window of 0 to 14 cycles by itself. The block does not compare the
+skews or the markers of a pair.
+
+A late sample is taken 7.5 cycles after its on-time sample, so a front end that
+sends every word as soon as it can delivers the late lane 7 or 8 cycles after
+the on-time lane, depending on the sampling phase. The on-time lane of such a
+pair must therefore have a skew of at most 6 cycles, which keeps the late lane
+at 14 cycles or less. With an on-time skew of 7 the late words can arrive at 15
+cycles, outside the window, and the late lane is then in error.
+
+A front end that needs an on-time skew of 7 to 14 cycles can send each late
+word one crossing later instead: the word in the slot of crossing ``m``,
+channel ``c`` of the late lane then holds the late sample of crossing ``m-1``,
+the marker stays on channel 0 of the slot of crossing 0, and the late lane has
+a skew of 0 to 7 cycles. Its partner channels then need a coarse delay one
+crossing larger than their primaries, so that both align to the same crossing.
+
+Primary and partner channels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Pair ``p`` joins primary channel ``g = 30p + c`` and partner channel ``g + 15``,
+for ``c`` = 0 to 14, so every channel of an odd slice is a partner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Pairs
+     - Primary channels
+     - Partner channels
+   * - Large
+     - 8 (``p`` = 0 to 7)
+     - 0 to 14, 30 to 44, ..., 210 to 224
+     - 15 to 29, 45 to 59, ..., 225 to 239
+   * - Small
+     - 2 (``p`` = 0 and 1)
+     - 0 to 14, 30 to 44
+     - 15 to 29, 45 to 59
+
+Below, ``y``, ``mask``, ``satsample``, ``satpulse`` and ``id`` belong to a
+primary channel, and primed names (``y'``, ``mask'``, ``satsample'``,
+``mid'``, ``id'``) to its partner. The partner's pedestal, filter and correction work on the late
+samples with the partner channel's own registers, so ``y'[n]`` is the filter
+output centred 12.5 ns after ``y[n]``. Its masks and saturation flags feed the
+conditions below. Its peak finder, decision and calibration are not used in
+oversampled crossings, and neither are its ``PEAK_THR``, ``SAT_THR``,
+``RANGE_THR``, ``CAL`` and ``NOISE_CUT`` words.
+
+Software gives each partner channel the coarse delay (plus one crossing in the
+arrangement above), pedestal set-up, coefficients of every set, drop count and
+correction settings of its primary. The block does not compare the two. The
+partner's ``ZS_THR`` applies to the partner's own records.
+
+Time estimate
+~~~~~~~~~~~~~
+
+For crossing ``n`` let ``a = y'[n-1]``, ``b = y[n]`` and ``c = y'[n]``, the
+filter outputs at -12.5, 0 and +12.5 ns from the on-time instant of ``n``. The
+parabola through these three points has its vertex at 12.5 ns × N / (2D), with
+
+``N = c - a`` and ``D = 2b - a - c``
+
+(``N`` is a signed 17-bit value and ``D`` a signed 18-bit value). The time
+``t`` of ``n`` is the vertex in units of 25/16 ns (1.5625 ns), which is
+``4N/D``, rounded and limited to -8..+8. For ``D > 0`` it is computed exactly
+as
+
+``m = floor((8*|N| + D) / (2*D))``, then ``t = min(m, 8)`` when ``N >= 0`` and
+``t = -min(m, 8)`` when ``N < 0``.
+
+That is, the magnitude ``4|N|/D`` is rounded to the nearest integer with halves
+rounded up, then limited to 8, and the sign of ``N`` comes last, so halves are
+rounded away from zero. A positive ``t`` means that the pulse peaks after the
+on-time instant. How close the vertex comes to the true pulse time depends on
+the pulse shape and the filter, and this document does not fix it.
+
+.. list-table:: Examples
+   :header-rows: 1
+
+   * - ``a``
+     - ``b``
+     - ``c``
+     - ``N``
+     - ``D``
+     - ``4N/D``
+     - ``t``
+   * - 700
+     - 1000
+     - 700
+     - 0
+     - 600
+     - 0
+     - 0
+   * - 600
+     - 1000
+     - 800
+     - 200
+     - 600
+     - 1.33
+     - 1
+   * - 800
+     - 1000
+     - 600
+     - -200
+     - 600
+     - -1.33
+     - -1
+   * - 604
+     - 1000
+     - 692
+     - 88
+     - 704
+     - 0.5
+     - 1
+   * - 940
+     - 1000
+     - 740
+     - -200
+     - 320
+     - -2.5
+     - -3
+   * - 540
+     - 1000
+     - 1140
+     - 600
+     - 320
+     - 7.5
+     - 8
+   * - 100
+     - 1000
+     - 1600
+     - 1500
+     - 300
+     - 20
+     - 8 (limited)
+   * - 900
+     - 800
+     - 900
+     - 0
+     - -200
+     - 0
+     - untimed (``D <= 0``)
+
+Timed crossings
+~~~~~~~~~~~~~~~
+
+The estimate of an oversampled crossing ``n`` is timed when all of these hold,
+and otherwise ``t`` is 0 and the crossing is untimed:
+
+#. The partner is identified, ``id'[n]`` (see Partner identification). This
+   needs the primary identified at ``n`` and ``mid'[n]`` clear, so no on-time
+   or late sample of ``n-3`` to ``n+3`` is masked.
+#. The primary's pulse is not saturated, ``satpulse[n]`` clear, so no on-time
+   sample of ``n-2`` to ``n+2`` is saturated.
+#. No late sample of ``n-3`` to ``n+2`` (the inputs of ``y'[n-1]`` and
+   ``y'[n]``) is saturated (``satsample'`` clear).
+#. None of ``a``, ``b`` and ``c`` is 0 or 65535. Such a value counts as
+   clipped whether or not the clip changed it.
+#. ``y'[n-1]`` and ``y'[n]`` were computed with the same coefficient set (see
+   Coefficient sets, Where the set acts). ``y[n]`` always uses the set of
+   ``y'[n]``.
+#. The bunch-position correction was applied to all three of ``y'[n-1]``,
+   ``y[n]`` and ``y'[n]`` or to none of them. It is applied to a value when
+   the channel's apply and installed bits both held for it, whatever the table
+   entry.
+#. ``D > 0``.
+
+These keep the parabola to three unclipped points of one filter on one
+baseline. Condition 5 fails at the first crossing of every train whose set
+differs from that of the crossing before. Condition 6 fails at every crossing
+while only one channel of a pair has its correction applied, for example after
+a mode commit until the partner channel has learned its table again (see Mode
+commits).
+
+Time word
+~~~~~~~~~
+
+In an oversampled crossing the result word of a partner channel is a time word.
+
+.. list-table:: Time word (result word of a partner channel in an oversampled crossing)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 4:0
+     - ``t``, two's complement, 0 when untimed
+   * - 5
+     - timed
+   * - 9:6
+     - zero
+   * - 10
+     - ``id'[n]``
+   * - 13:11
+     - zero
+   * - 14
+     - ``mid'[n]``, the partner's own identification mask (a late sample of
+       ``n-3`` to ``n+3`` is masked)
+   * - 15
+     - zero
+
+Bits 9:0 form the time field, which is nonzero exactly when the crossing is
+timed (0x020 for ``t = 0``, 0x021 for ``t = 1``, 0x03D for ``t = -3``, 0x028
+for ``t = 8``). The partner's tower slot in the frames carries the time field
+(channels 15 to 19 of tower lane 0 are partner slots, for example).
+The time word is written to the pipeline memory and reaches the frames in the
+same cycles as every other result word (offset 79), so the frame timing of the
+Fixed latency section holds in both modes.
+
+Partner identification
+~~~~~~~~~~~~~~~~~~~~~~
+
+In an oversampled crossing the partner does not use its own candidate. Its
+final veto takes the primary's identification instead: ``id'[n] = id[n]`` when
+``mid'[n]`` is clear and the partner's veto counter is zero at ``n``, else 0.
+As on every channel, a crossing with its mask flag set is never identified. An
+identification of the partner loads its counter with ``VETO`` as in normal mode
+(see Decision), so one counter serves the channel in both modes, and a mode
+change never gives the partner two identifications inside a veto window.
+
+Inside a run of oversampled crossings the partner's counter is never above the
+primary's once it has reached zero, so from then on ``id'[n] = id[n]`` wherever
+``mid'[n]`` is clear. Apart from masked crossings, the two can differ only
+right after a commit at ``B`` that sets the mode, while the partner's counter
+still runs from an identification ``x <= B-1`` that the partner made on its own
+samples. There ``id'[n]`` is clear where ``id[n]`` is
+set, for crossings ``n`` from ``B`` to ``x + VETO`` (with ``VETO`` as in force
+for the decision of ``x``), so at most ``VETO`` crossings from ``B`` on. For
+example, with ``VETO = 3``, a partner identification at ``B-1`` and a pulse
+that the primary identifies at ``B+1``, the partner's counter is 2 at ``B+1``
+and the partner is neither identified nor timed there.
+
+After a commit at ``B`` that clears the mode, the partner decides on its own
+candidates again from ``B`` on, with the counter that the copied
+identifications loaded.
+
+Sums, frames and rate meters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In an oversampled crossing the jet elements and the crossing total leave the
+partner channels out, as if their tower ET were zero. A jet lane of 60
+channels holds two pairs, so in jet lane ``j`` the elements ``15j + 4``, ``+5``,
+``+6``, ``+12``, ``+13`` and ``+14`` are zero, element ``15j + 3`` sums
+channels ``60j + 12`` to ``60j + 14``, element ``15j + 7`` channels ``60j + 30``
+and ``60j + 31``, element ``15j + 11`` channel ``60j + 44``, and the others are
+unchanged.
+
+Bit 4 of the tower-lane flags marks an oversampled crossing (see Output
+frames). The other frame flags are formed from the result words as in normal
+mode, so a masked late sample sets flag 7 of its tower lane and flag 3 of its
+jet lane although it changes no energy.
+
+The rate meters of partner channels count nothing in oversampled crossings.
+
+Readout
+~~~~~~~
+
+The records keep their format. The record of a partner channel holds its late
+sample words of crossings ``central - P`` onward, then the result word of the
+central crossing, which is the time word when that crossing is oversampled.
+Software interleaves the two records of a pair into ``2W`` samples 12.5 ns
+apart: for ``W = 5`` and ``P = 2`` these are the on-time and late samples of
+``central - 2``, then of ``central - 1``, and so on to ``central + 2``.
+
+Zero suppression keeps each record by its own rule. The partner record passes
+when its time word has ``id'`` set or any of its late samples is above the
+partner's ``ZS_THR``. Because ``id'`` follows ``id``, it passes whenever the
+primary is identified at the central crossing, except where ``mid'`` is set
+and in the crossings after a mode change listed under Partner identification.
+
+Bit 30 of header beat 1 gives the mode of the central crossing (see Event
+format).
+
+Spy and playback work as in normal mode. The spy of an odd slice records the
+late sample words or the time words, and the playback memory of an odd slice
+replaces late samples.
+
+Mode commits
+~~~~~~~~~~~~
+
+A commit that changes the mode at ``B`` switches the time words, the partner's
+decision, the sums, the frame flag, the rate meters and the event header from
+crossing ``B`` on, and nothing else changes with it. The filter outputs around
+the boundary are ordinary outputs of the lanes, whatever the front end sent,
+so the estimate of ``B`` uses ``y'[B-1]``, computed before the boundary from
+the late samples of ``B-3`` to ``B+1``. The block cannot tell when the front
+end switched its odd lanes, so the time of ``B`` is that of late samples only
+when the front end sent late samples from crossing ``B-3`` on.
+
+For the bunch-position correction the commit is a setup change of every
+partner channel (rule 2 of the Correction section). Their installed bits clear
+from ``y[B]`` on, a gate or install orbit of a partner channel that the commit
+falls in is discarded, and primary channels are not affected.
+
+The estimate uses ``y`` values as they were computed. A commit at ``B`` that
+changes the coefficients of a pair gives ``b`` and ``c`` of the estimate of
+``B-2`` the new values and ``a = y'[B-3]`` the old ones. That crossing is not
+untimed for it, like the energies of the crossings that mix old and new
+settings (see Commit and configuration timing).
+
+Errors and reset
+~~~~~~~~~~~~~~~~
+
+An error on a late lane (parity error, lane error, unlocked lane, sticky flag
+or software mask of a partner channel) masks the partner's samples as in
+normal mode. A masked late sample of crossing ``m`` sets ``mid'`` in the time
+words of ``m-3`` to ``m+3`` of its channel, so the partner is neither
+identified nor timed there. It never changes the primary's energy or
+identification. An error on an on-time lane masks the primary,
+which is then not identified, so its partner is neither identified nor timed.
+
+A reset clears ``INPUT_MODE``, so every crossing after a reset is in normal
+mode until software commits the mode again, and the odd lanes are then
+processed as ordinary channels. The reset clears the histories of the
+estimate and the veto counters like every other history.
+
 Output frames
 -------------
 
@@ -854,7 +1213,8 @@ final XOR, over words 0 to 13, each most significant bit first. It equals
 Tower lane ``t`` carries channels ``20t`` to ``20t+19``. Its payload, from bit 207
 down, is the tower ET of channel ``20t`` (10 bits), then ``20t+1`` and so on to
 ``20t+19``, then 8 flag bits: bit 7 any of the 20 channels has ``mid`` set, bit 6
-any has ``id`` and ``satpulse`` set, bit 5 any has ``id`` set, bits 4:0 zero.
+any has ``id`` and ``satpulse`` set, bit 5 any has ``id`` set, bit 4 the crossing
+is oversampled (see Oversampled input mode), bits 3:0 zero.
 
 Jet lane ``j`` carries jet elements ``15j`` to ``15j+14`` (12 bits each, first
 element most significant), then the 24-bit crossing total, then 4 flag bits:
@@ -940,6 +1300,9 @@ Each function switches at a fixed crossing:
      - crossing ``B``
    * - ``BUNCH.apply``, ``BUNCH.install``
      - ``y[B]``
+   * - input mode (``INPUT_MODE``)
+     - crossing ``B``: the partner's result word and decision, the sums, the
+       frames, the rate meters and the event header of ``B``
 
 Values already in the histories keep the settings they were computed with. So
 around a commit a few crossings mix old and new settings, and the reference model
@@ -954,6 +1317,9 @@ reproduces them exactly:
   the old settings, and the veto counters carry over.
 * ``satpulse`` and starts near ``B`` use the saturation code in force when each
   sample was evaluated.
+* After a commit of the input mode, the estimate of ``B`` uses ``y'[B-1]`` and
+  the partner's veto counter carries over (see Oversampled input mode, Mode
+  commits and Partner identification).
 
 Two commits are at least one orbit apart because the request waits for the
 boundary. A commit that changes the orbit length makes every locked lane see its
@@ -1106,7 +1472,7 @@ halfwords.
    * - 63:56
      - 0xEB
    * - 55:48
-     - format version, 0x02
+     - format version, 0x03
    * - 47:40
      - ECR count
    * - 39:16
@@ -1135,8 +1501,10 @@ halfwords.
      - readout latency ``L``
    * - 39:32
      - event flags
-   * - 31:30
+   * - 31
      - zero
+   * - 30
+     - the central crossing is oversampled (zero for an empty event)
    * - 29:28
      - coefficient set of the central crossing (zero for an empty event)
    * - 27:16
@@ -1162,9 +1530,10 @@ halfwords.
    * - 5
      - empty event (no records)
 
-The set of the central crossing is kept beside the pipeline memory, written
-with the sample words of that crossing, so it is as intact as the rows of the
-window. Format version 0x01 had zero in bits 29:28.
+The set and the mode of the central crossing are kept beside the pipeline
+memory, written with the sample words of that crossing, so they are as intact
+as the rows of the window. Format version 0x01 had zero in bits 30:28, and
+0x02 had zero in bit 30.
 
 The records follow in global channel order. A record is the ``W`` sample words of
 crossings ``central - P`` onward, oldest first, then the result word of the
@@ -1275,6 +1644,7 @@ The rate meter of each channel counts crossings whose tower ET is at or above
 ``RATE_CONFIG.gate`` orbits (0 acts as 1). At the end of every gate the counts
 are copied to the readable bank and the counters restart. The first gate starts
 at reset, and crossings whose input arrived before reset ended are not counted.
+The meters of partner channels do not count oversampled crossings.
 
 Register map
 ------------
@@ -1421,6 +1791,11 @@ once.
      - SET_LIMITS
      - RW shadow
      - 7:0 ``L1`` (0), 15:8 ``L2`` (0), 23:16 ``L3`` (0)
+   * - 0x008C
+     - INPUT_MODE
+     - RW shadow
+     - 0 oversampled (0), lanes work in pairs and partner channels send time
+       words
    * - 0x00A0 + 4w
      - LEARN_MASK
      - RW live
@@ -1651,3 +2026,16 @@ Meeting requests
    * - Bunch-pattern access in the last crossing of an orbit
      - from phase 8 of the last crossing the access waits for the boundary,
        so an access never straddles a bank swap
+   * - Mode commit while the partner's veto counter runs from its own
+       identification
+     - the counter carries over, and the partner is not identified where the
+       primary is until the counter reaches zero
+   * - Mode commit and a finishing install, or an armed install, of a partner
+       channel at one boundary
+     - installed bit cleared
+   * - Mode commit with other settings at one boundary
+     - each setting switches at its own crossing of the commit table, the
+       mode at crossing ``B``
+   * - Masked late sample near a crossing that the primary identifies
+     - the partner is neither identified nor timed, the primary's energy and
+       identification are unchanged
