@@ -54,9 +54,13 @@ Units
    * - ``eb_spy``
      - slice
      - spy memory, records sample or result words
+   * - ``eb_subtime``
+     - odd slice
+     - time estimate of the oversampled mode, history of the late filter
+       outputs
    * - ``eb_slice``
      - slice
-     - structural wrapper of the ten slice units
+     - structural wrapper of the ten slice units (eleven in odd slices)
    * - ``eb_sum``
      - chip
      - jet elements and crossing total
@@ -110,6 +114,10 @@ pipeline by its offset: the data of crossing ``n``, channel ``c`` is at offset
        ``sat[n+1]``, ``satpulse[n]`` from ``eb_sat``
    * - 78
      - ``id[n]`` and flags, output of ``eb_decide``
+   * - 77
+     - pair link of the decision (oversampled mode)
+   * - 78
+     - ``time_t``, ``time_ok``, output of ``eb_subtime`` (odd slices)
    * - 79
      - result word and tower ET, output of ``eb_cal``
    * - 105
@@ -517,6 +525,170 @@ Interfaces
 ``eb_top`` registers the table request once on its way to the slices. The
 registers of the request and of the answer hang on the branch of ``eb_regs``.
 
+Oversampled input mode
+----------------------
+
+In oversampled mode slice ``2p+1`` (the partner) measures the time of the
+pulses that slice ``2p`` (the primary) identifies. Its align, pedestal, filter
+and correction units run unchanged on the late samples of its lane. A new
+unit, ``eb_subtime``, sits in every odd slice beside ``eb_cal``. It takes
+``y'[n-1]`` from its own history, ``y'[n]`` from its own filter and ``y[n]``
+from the primary over a one-way link between the two slices, and hands
+``eb_cal`` a time and a timed flag in the cycle before the result word. The
+partner's ``eb_decide`` takes the primary's candidate over the same link. Even
+slices have no ``eb_subtime`` and only drive the link.
+
+Mode on the tag
+~~~~~~~~~~~~~~~
+
+``eb_timing`` keeps the active copy of ``INPUT_MODE.oversampled`` and puts it on
+the tag as ``EB_TAG_OVERSAMPLED`` (bit 39, so ``EB_TAG_W`` becomes 40). Like
+the set, the bit of a crossing is fixed when the crossing starts, from the
+shadow copy when the commit happens at that start and from the active copy
+otherwise. Every unit reads the bit from the tap that matches its data, so the
+mode switches crossing by crossing and no unit keeps a mode of its own, except
+``eb_bunch_ped``, which remembers the mode of the crossing before to find a
+mode commit.
+
+Pair link
+~~~~~~~~~
+
+``eb_top`` wires the link outputs of slice ``2p`` to the link inputs of slice
+``2p+1``. The link inputs of even slices are tied to zero and the link outputs
+of odd slices are left open. Every link signal leaves a register of the
+primary, so the wire between the two slices is the only thing on its path
+before the partner's logic.
+
+.. list-table:: Link from the primary (per cycle, one channel)
+   :header-rows: 1
+
+   * - Signal
+     - Offset
+     - From
+     - Meaning
+   * - ``link_y[15:0]``
+     - 60
+     - ``eb_fir``
+     - ``y[n]``
+   * - ``link_corrected``
+     - 60
+     - ``eb_fir``
+     - the correction was applied to ``y[n]``
+   * - ``link_satpulse``
+     - 76
+     - ``eb_sat``
+     - ``satpulse[n]``
+   * - ``link_cand``
+     - 77
+     - ``eb_decide``
+     - ``cand[n]``
+   * - ``link_veto_clear``
+     - 77
+     - ``eb_decide``
+     - the primary's veto counter is zero at ``n``
+
+The partner's veto stage must decide ``n`` in the same cycle as the primary's,
+so the link carries the two bits that the primary's veto stage uses, from
+registers, in the cycle in which that stage takes them (offset 77, one cycle
+after the inputs of ``eb_decide``). The counter of the channel was last written
+a crossing earlier, so the primary can read it a cycle ahead and register its
+zero test for the link. In an oversampled crossing (``tag_77``) the partner's veto
+stage uses ``link_cand & link_veto_clear`` with its own ``mid'`` clear as its
+candidate, so ``id'[n]`` is the primary's identification passed through the
+partner's own mask and counter, and both veto stages run in the same cycle. Feeding the partner with ``cand`` alone
+does not work: after a mode commit the two counters can stay out of step for as
+long as the primary has a candidate at least every ``VETO`` crossings, and with
+one every second crossing they never meet, so the partner identifies the
+crossings between the primary's.
+
+``eb_bunch_ped`` presents ``corr_applied`` (apply and installed bits both set)
+at offset 56 with ``corr``, and ``eb_fir`` delays it to offset 60 as
+``fir_corrected``. ``eb_fir`` also presents ``fir_set[1:0]``, the set it used
+for ``y[n]``, at offset 60. The partner uses these two for its own values and
+the link carries the primary's ``fir_corrected``. The primary's set is not
+needed, because ``y[n]`` and ``y'[n]`` come from the same tag.
+
+Time estimate
+~~~~~~~~~~~~~
+
+``eb_subtime`` keeps a per-channel history of 20 bits (``y'``, its set, its
+correction bit and ``satpulse'``), read and written in the channel's
+own phase like every other history. The quotient comes from a restoring
+division with one stage per bit. Because ``8|N|/D`` is twice the magnitude
+``4|N|/D``, we compute ``h = floor(8|N|/D)`` limited to 15 and take
+``m = (h + 1) >> 1``, which rounds halves up and stops at 8 (``h = 15`` gives
+8). No divide operator is used.
+
+.. list-table:: ``eb_subtime`` pipeline, crossing ``n`` of channel ``c``
+   :header-rows: 1
+
+   * - Offset
+     - Step
+   * - 61
+     - ``fir_y``, ``fir_set``, ``fir_corrected`` and the link's
+       ``y`` and correction bit registered, history of ``n-1`` read and that of
+       ``n`` written
+   * - 62
+     - ``N`` (17 bits), ``D`` (18 bits), ``|N|`` and the sign, tests of the
+       clip, the set, the correction and ``D > 0``
+   * - 63
+     - limit test ``|N| >= 2D`` (``h >= 16``), remainder set to ``8|N|`` (19
+       bits)
+   * - 64 to 67
+     - quotient bits 3 to 0: the remainder is compared with ``D << k`` (20
+       bits) and reduced when not smaller
+   * - 68
+     - ``h`` limited to 15, ``m = (h + 1) >> 1``, sign of ``N`` applied, then a
+       delay line to offset 77
+   * - 77
+     - ``satpulse'[n]`` from the own ``eb_sat`` and ``link_satpulse``
+       registered (both at offset 76), ``satpulse'[n-1]`` read from the
+       history and ``satpulse'[n]`` written
+   * - 78
+     - ``time_t[4:0]`` and ``time_ok`` (every condition except ``id'[n]``) to
+       ``eb_cal``
+
+``eb_cal`` of an odd slice loads the time word at offset 79 when ``tag_78``
+shows an oversampled crossing, with ``timed = time_ok & dec_id``, which also
+covers the masks because ``dec_id`` needs ``mid'`` clear, ``t`` zeroed
+when not timed, ``dec_id`` in bit 10, ``dec_mid`` in bit 14, and the time field
+as ``tower_et``. The result word therefore leaves the slice at offset 79 in
+both modes, and the frame and pipeline-memory timing does not change.
+
+Chip-level units
+~~~~~~~~~~~~~~~~
+
+``eb_sum`` treats the ``tower_et`` of every odd slice as zero when ``tag_79``
+shows an oversampled crossing. ``eb_frame`` takes bit 4 of the tower-lane flags
+from the tag of the frame's crossing and forms the other flags as before.
+The rate meters in ``eb_regs`` skip odd slices in oversampled crossings
+(``tag_79``). ``eb_readout`` keeps the mode beside the set, so its ring holds
+128 entries of three bits, written and checked as before, and header beat 1
+carries the mode in bit 30 with format version 0x03. Overflow and data-lost
+descriptors carry mode 0.
+
+Mode commit and the correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``eb_bunch_ped`` of an odd slice registers the mode of ``tag_50`` at phase 0 of
+every crossing. At its boundary point (offset 50 of channel 0 of ``B``) a mode
+of ``B`` that differs from the registered one counts as a setup change of all
+15 channels of the slice: every installed bit of the slice clears, and
+``gate_changed`` or ``install_changed`` is raised when the collecting or the
+installing channel is in the slice. Even slices ignore the mode.
+
+Reset and budget
+~~~~~~~~~~~~~~~~
+
+``eb_subtime`` shares the stage-2 reset register of ``eb_cal``, so the slice
+branch keeps ten registers. The reset clears the history and the pipeline, and
+``INPUT_MODE`` returns to 0 with the other shadow values.
+
+Each ``eb_subtime`` has about 450 flip-flops in its pipeline and 300 bits of
+history (15 channels × 20 bits). The link is 20 wires per pair, the tag one bit
+wider (about 105 flip-flops along the chain) and the readout ring 128 bits
+larger. No macro is added.
+
 Reset
 -----
 
@@ -628,6 +800,11 @@ The number after a signal group is its offset.
      - 24: ``sample_word``; 79: ``result_word``, ``tower_et``;
        ``lane_locked``, ``lane_error``, ``channel_error``; slice to engine,
        ``table_ack``, ``table_rdata``
+   * - ``eb_subtime``
+     - ``tag_60``, ``tag_77``; 60: ``fir_y``, ``fir_set[1:0]``,
+       ``fir_corrected``, ``link_y[15:0]``, ``link_corrected``; 76:
+       ``sat_pulse``, ``link_satpulse``
+     - 78: ``time_t[4:0]``, ``time_ok``
    * - ``eb_tag_chain``
      - ``tag_in`` (offset 0)
      - ``tag_taps``, tap ``K`` in bits ``K*EB_TAG_W +: EB_TAG_W`` for ``K`` = 0
