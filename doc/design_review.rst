@@ -6,9 +6,13 @@ reviewers who had no part in it. A second review of the plan added cases 15 to
 18, and a review of the reworked overflow rule of the readout added cases 19 to
 30. Case R15 was added when the reset was given a register tree, and a review of
 the bunch-position correction added cases R16 to R19, and a review of the
-coefficient sets switched by train position added cases R20 to R23. Each row
+coefficient sets switched by train position added cases R20 to R23. A review
+of the 80 MHz oversampled input mode added cases R24 to R28, and cases R29 and
+R30 were found when that mode was written into the specification. Each row
 gives the failing case, its severity, the fix that is now in the
-specification, and the test or run that covers it. Every test named here is in the suite.
+specification, and the test or run that covers it. Every test named here is in
+the suite, except the tests marked planned, which cover the oversampled mode
+and are not yet written.
 
 .. list-table::
    :header-rows: 1
@@ -213,6 +217,89 @@ specification, and the test or run that covers it. Every test named here is in t
        128 two-bit entries beside the pipeline memory and covered by the same
        overwrite and never-written checks as the rows.
      - ``readout``, ``sets_ring_overwrite``
+   * - R24
+     - Veto window 3, a mode commit at boundary B with late samples already on
+       the partner's lane, and a pulse 14 ns after the on-time instant of B-1.
+       The partner, still in normal mode, identifies B-1 from its late
+       samples, the primary identifies B, and a partner that copies the
+       primary's bit identifies B too. The partner channel then has two
+       identifications inside the veto window in frames and events, and the
+       same happens from oversampled to normal mode.
+     - high
+     - The partner's final veto takes the primary's decision in oversampled
+       mode, so one counter serves the channel in both modes. The
+       specification lists the crossings after a mode change where partner
+       and primary differ (changed by case R29).
+     - ``oversampled_mode_commit`` (planned)
+   * - R25
+     - L1 = 2, crossing n-1 empty (set 0) and n the first of a train (set 1),
+       a pulse centred on n. With set 1 throughout, a = c = 700 and b = 1000,
+       but ``y'[n-1]`` from set 0 gives a = 600, so t = 1 instead of 0, marked
+       timed, at every train start of every orbit.
+     - medium
+     - A crossing is untimed when ``y'[n-1]`` and ``y'[n]`` were computed
+       with different sets.
+     - ``oversampled_sets`` (planned)
+   * - R26
+     - A pulse at 1.05 times full scale that peaks near a late sampling
+       instant. The late sample clips by 5 %, the on-time samples stay below
+       the saturation code, the primary identifies the pulse as unsaturated,
+       and the biased time is marked timed.
+     - medium
+     - A saturated sample in any of the three filter windows, on either lane,
+       leaves the crossing untimed, and so does a masked one, because a
+       partner with a masked late sample in its window is not identified. The
+       partner keeps its saturation bits in its history.
+     - ``oversampled_saturation`` (planned)
+   * - R27
+     - A mode commit clears the partner's installed bit but not the primary's,
+       and relearning takes up to 5.5 s at k = 8. Meanwhile b is corrected by
+       a 100-count baseline and a and c are not, so a = 600, b = 1000,
+       c = 800 (t = 1) is seen as 700, 1000, 900 (t = 2), marked timed, and
+       small pulses lose D > 0.
+     - medium
+     - The crossing is untimed unless the correction was applied to all three
+       of ``y'[n-1]``, ``y[n]`` and ``y'[n]`` or to none. The link carries
+       the primary's bit for every crossing. Asking only that both channels
+       agree at n-1 and at n would pass a boundary where both change
+       together.
+     - ``oversampled_correction`` (planned)
+   * - R28
+     - An on-time lane at a legal skew of 8 cycles. Its late words, sent as
+       soon as they are sampled, arrive at 15.5 cycles, outside the window, so
+       every partner channel is masked with a sticky flag and nothing is
+       timed.
+     - low
+     - Each lane of a pair must meet the window on its own. The specification
+       allows an on-time skew of at most 6 cycles for late words sent as soon
+       as they are sampled, and 7 to 14 when the late words go one crossing
+       later with a partner coarse delay one larger.
+     - ``oversampled_skew`` (planned)
+   * - R29
+     - Veto window 2, a mode commit at B after the partner identified B-1 on
+       its own samples, and a primary candidate at every second crossing from
+       B on (pulses 50 ns apart, or noise peaks under a peak threshold of 0).
+       With the primary's candidate fed to the partner's veto, the primary
+       identifies B, B+4, B+8 and on, and the partner B+2, B+6 and on, for as
+       long as the candidates last, so no time word sits at an identification
+       of the primary.
+     - medium
+     - The partner's veto takes the primary's identification (its candidate
+       and its counter at zero) and passes it through the partner's own
+       counter. The two then differ only while the partner's counter runs
+       from its own last identification, at most VETO crossings after B.
+     - ``oversampled_veto_train`` (planned)
+   * - R30
+     - A commit at B doubles the coefficients of a pair. For a pulse centred
+       on B-2 the new coefficients give a = c = 600 and b = 1000, but
+       ``y'[B-3]`` was computed with the old ones and gives a = 300, so t = 1
+       instead of 0, marked timed.
+     - low
+     - None. Like the energies of the crossings that mix old and new settings
+       around a commit (R5), the estimate uses the values as they were
+       computed, and the specification lists the crossing so that the model
+       reproduces it. Such commits are rare and timed by software.
+     - ``oversampled_filter_commit`` (planned)
    * - 15
      - With the run FIFO full, an accept enters the queue behind the newest run
        and the next overflow extends that run, so one event is duplicated and

@@ -63,6 +63,14 @@
 `define EB_LIMIT3            23:16
 `define EB_LIMITS_W          24
 
+// Oversampled input mode: time word in the ET field of a partner's result word
+`define EB_TIME_T            4:0
+`define EB_TIME_T_W          5
+`define EB_TIME_TIMED        5
+`define EB_TIME_LIMIT        8
+`define EB_SUBTIME_N_W       17
+`define EB_SUBTIME_D_W       18
+
 // Pedestal tracker fixed point
 `define EB_PED_FRAC_W        8
 `define EB_PED_AVG_W         22
@@ -214,6 +222,7 @@
 `define EB_EVFLAG_ZS         4
 `define EB_EVFLAG_EMPTY      5
 `define EB_HEADER1_SET       29:28
+`define EB_HEADER1_MODE      30
 
 // AXI responses
 `define EB_RESP_OKAY         2'b00

@@ -39,6 +39,7 @@
 #define EB_TABLE_ADDR                       0x0080u
 #define EB_TABLE_DATA                       0x0084u
 #define EB_SET_LIMITS                       0x0088u
+#define EB_INPUT_MODE                       0x008Cu
 #define EB_LEARN_MASK_BASE                  0x00A0u
 #define EB_LEARN_MASK_WORDS                 8u
 #define EB_LEARN_MASK(word)                 (EB_LEARN_MASK_BASE + 4u * (unsigned)(word))
@@ -264,6 +265,13 @@
 #define EB_SET_LIMITS_L3_SHIFT              16
 #define EB_SET_LIMITS_L3_MASK               0x00FF0000u
 #define EB_SET_LIMITS_L3_DEFAULT            0u
+
+/* INPUT_MODE (RW shadow): in oversampled mode lane 2p+1 carries the late
+ * samples of the channels of lane 2p, and the channels of every odd slice
+ * send time words */
+#define EB_INPUT_MODE_OVERSAMPLED_SHIFT     0
+#define EB_INPUT_MODE_OVERSAMPLED_MASK      0x00000001u
+#define EB_INPUT_MODE_OVERSAMPLED_DEFAULT   0u
 
 /* LEARN_MASK (RW live): bit b of word w selects channel 32w + b for learning.
  * Bits of channels the build does not have read 0. */
