@@ -5,9 +5,10 @@ Eyebright-PPR takes the samples of 240 calorimeter trigger towers (60 in the sma
 build), filters them, finds the bunch crossing of every pulse, calibrates it to a
 10-bit transverse energy, and ships the energies and 2x2 jet-element sums in
 fixed-latency frames. A triggered readout keeps the last 128 crossings of samples
-and results and ships a window of them for every Level-1 accept. In oversampled
-mode pairs of lanes carry samples taken at 80 MHz, and the block also measures
-the time of every pulse inside its crossing.
+and results and ships a window of them for every Level-1 accept. An oversampled
+input mode, in which pairs of lanes carry samples taken at 80 MHz and the block
+also measures the time of every pulse inside its crossing, is specified here
+but not yet built.
 
 Everything the block shows at its ports and registers is defined here. The
 reference model and the tests are written from this document alone. Widths,
@@ -286,8 +287,8 @@ Fixed latency
 ~~~~~~~~~~~~~
 
 The header word of the frame of crossing ``n`` leaves in cycle ``T0(n) + 105`` on
-every output lane, for both builds, in both input modes, with every skew in the
-window, and after every reset and reconfiguration. Payload word ``k`` (1 to 13) leaves in
+every output lane, for both builds, with every skew in the window, and after
+every reset and reconfiguration. Payload word ``k`` (1 to 13) leaves in
 ``T0(n) + 105 + k`` and the CRC in ``T0(n) + 119``. The last payload word leaves
 118 cycles after the nominal arrival of the channel-0 word of its crossing. A
 coarse delay of ``D`` crossings adds ``15D`` cycles to the age of the data, not
@@ -838,6 +839,11 @@ set holds the coefficients of set 0 after reset (``a2 = 1``, the others 0).
 
 Oversampled input mode
 ----------------------
+
+This mode is specified but not yet built in this release. The RTL has no
+``INPUT_MODE`` register yet, so a read or write of its address (0x008C)
+answers SLVERR and changes no state, as an unlisted address does, and the
+block always runs in normal mode.
 
 Some detector regions are read by ADCs that sample at 80 MHz, twice per
 crossing, so that the time of a pulse inside its crossing can be measured. In
@@ -1472,7 +1478,7 @@ halfwords.
    * - 63:56
      - 0xEB
    * - 55:48
-     - format version, 0x03
+     - format version, 0x02
    * - 47:40
      - ECR count
    * - 39:16
@@ -1530,10 +1536,12 @@ halfwords.
    * - 5
      - empty event (no records)
 
-The set and the mode of the central crossing are kept beside the pipeline
-memory, written with the sample words of that crossing, so they are as intact
-as the rows of the window. Format version 0x01 had zero in bits 30:28, and
-0x02 had zero in bit 30.
+The set of the central crossing is kept beside the pipeline memory, written
+with the sample words of that crossing, so it is as intact as the rows of the
+window, and the mode will be kept with it. Format version 0x01 had zero in bits
+29:28. Bit 30 is zero in this release, because no crossing is oversampled, and
+the release that builds the oversampled mode will raise the format version to
+0x03.
 
 The records follow in global channel order. A record is the ``W`` sample words of
 crossings ``central - P`` onward, oldest first, then the result word of the
@@ -1795,7 +1803,8 @@ once.
      - INPUT_MODE
      - RW shadow
      - 0 oversampled (0), lanes work in pairs and partner channels send time
-       words
+       words; not yet in the RTL, which answers SLVERR here (see Oversampled
+       input mode)
    * - 0x00A0 + 4w
      - LEARN_MASK
      - RW live
