@@ -56,11 +56,12 @@ Units
      - spy memory, records sample or result words
    * - ``eb_subtime``
      - odd slice
-     - time estimate of the oversampled mode, history of the late filter
-       outputs
+     - planned: time estimate of the oversampled mode, history of the late
+       filter outputs
    * - ``eb_slice``
      - slice
-     - structural wrapper of the ten slice units (eleven in odd slices)
+     - structural wrapper of the ten slice units (eleven in odd slices once
+       the oversampled mode is built)
    * - ``eb_sum``
      - chip
      - jet elements and crossing total
@@ -112,12 +113,12 @@ pipeline by its offset: the data of crossing ``n``, channel ``c`` is at offset
    * - 76
      - ``peak[n]``, ``mid[n]``, ``y[n]`` from ``eb_peak``; ``sat[n]``,
        ``sat[n+1]``, ``satpulse[n]`` from ``eb_sat``
+   * - 77
+     - pair link of the decision (planned oversampled mode)
    * - 78
      - ``id[n]`` and flags, output of ``eb_decide``
-   * - 77
-     - pair link of the decision (oversampled mode)
    * - 78
-     - ``time_t``, ``time_ok``, output of ``eb_subtime`` (odd slices)
+     - ``time_t``, ``time_ok``, output of ``eb_subtime`` (planned, odd slices)
    * - 79
      - result word and tower ET, output of ``eb_cal``
    * - 105
@@ -528,6 +529,11 @@ registers of the request and of the answer hang on the branch of ``eb_regs``.
 Oversampled input mode
 ----------------------
 
+This section is the plan for the oversampled mode, which the interface
+specifies and this release does not build. Until it is built there is no
+``eb_subtime``, no pair link and no mode bit on the tag, and every slice runs
+in normal mode.
+
 In oversampled mode slice ``2p+1`` (the partner) measures the time of the
 pulses that slice ``2p`` (the primary) identifies. Its align, pedestal, filter
 and correction units run unchanged on the late samples of its lane. A new
@@ -800,7 +806,7 @@ The number after a signal group is its offset.
      - 24: ``sample_word``; 79: ``result_word``, ``tower_et``;
        ``lane_locked``, ``lane_error``, ``channel_error``; slice to engine,
        ``table_ack``, ``table_rdata``
-   * - ``eb_subtime``
+   * - ``eb_subtime`` (planned)
      - ``tag_60``, ``tag_77``; 60: ``fir_y``, ``fir_set[1:0]``,
        ``fir_corrected``, ``link_y[15:0]``, ``link_corrected``; 76:
        ``sat_pulse``, ``link_satpulse``
