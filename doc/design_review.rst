@@ -7,8 +7,9 @@ reviewers who had no part in it. A second review of the plan added cases 15 to
 30. Case R15 was added when the reset was given a register tree, and a review of
 the bunch-position correction added cases R16 to R19, and a review of the
 coefficient sets switched by train position added cases R20 to R23. A review
-of the 80 MHz oversampled input mode added cases R24 to R28, and cases R29 and
-R30 were found when that mode was written into the specification. Each row
+of the 80 MHz oversampled input mode added cases R24 to R28, cases R29 and
+R30 were found when that mode was written into the specification, and a review
+of that specification added cases R31 to R36. Each row
 gives the failing case, its severity, the fix that is now in the
 specification, and the test or run that covers it. Every test named here is in
 the suite, except the tests marked planned, which cover the oversampled mode
@@ -273,7 +274,7 @@ and are not yet written.
      - Each lane of a pair must meet the window on its own. The specification
        allows an on-time skew of at most 6 cycles for late words sent as soon
        as they are sampled, and 7 to 14 when the late words go one crossing
-       later with a partner coarse delay one larger.
+       later with a partner coarse delay one smaller (changed by case R31).
      - ``oversampled_skew`` (planned)
    * - R29
      - Veto window 2, a mode commit at B after the partner identified B-1 on
@@ -300,6 +301,17 @@ and are not yet written.
        computed, and the specification lists the crossing so that the model
        reproduces it. Such commits are rare and timed by software.
      - ``oversampled_filter_commit`` (planned)
+   * - R31
+     - An on-time lane at skew 10 whose late words go one crossing later, so
+       slot m of the late lane holds the late sample of m-1. With the primary
+       at coarse delay 2 and the partner at 3, as the specification asked,
+       crossing n aligns the on-time sample of n-2 with the late sample of
+       n-4. Every estimate then mixes pulses two crossings apart and is
+       marked timed wherever D > 0.
+     - high
+     - The partner's coarse delay is one crossing smaller than its
+       primary's, and the primary's is at least 1 in that arrangement.
+     - ``oversampled_skew_delayed`` (planned)
    * - 15
      - With the run FIFO full, an accept enters the queue behind the newest run
        and the next overflow extends that run, so one event is duplicated and

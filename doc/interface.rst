@@ -892,8 +892,13 @@ A front end that needs an on-time skew of 7 to 14 cycles can send each late
 word one crossing later instead: the word in the slot of crossing ``m``,
 channel ``c`` of the late lane then holds the late sample of crossing ``m-1``,
 the marker stays on channel 0 of the slot of crossing 0, and the late lane has
-a skew of 0 to 7 cycles. Its partner channels then need a coarse delay one
-crossing larger than their primaries, so that both align to the same crossing.
+a skew of 0 to 7 cycles. Because the late lane already holds each sample back
+by one crossing, its partner channels need a coarse delay one crossing smaller
+than their primaries, so that both align to the same crossing, and the
+primaries need a coarse delay of at least 1. For example, a primary with delay
+2 aligns the on-time sample of crossing ``n-2`` to crossing ``n``, and its
+partner with delay 1 aligns slot ``n-1`` of the late lane, which holds the late
+sample of ``n-2``.
 
 Primary and partner channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -926,7 +931,7 @@ conditions below. Its peak finder, decision and calibration are not used in
 oversampled crossings, and neither are its ``PEAK_THR``, ``SAT_THR``,
 ``RANGE_THR``, ``CAL`` and ``NOISE_CUT`` words.
 
-Software gives each partner channel the coarse delay (plus one crossing in the
+Software gives each partner channel the coarse delay (one crossing less in the
 arrangement above), pedestal set-up, coefficients of every set, drop count and
 correction settings of its primary. The block does not compare the two. The
 partner's ``ZS_THR`` applies to the partner's own records.
