@@ -312,6 +312,19 @@ and are not yet written.
      - The partner's coarse delay is one crossing smaller than its
        primary's, and the primary's is at least 1 in that arrangement.
      - ``oversampled_skew_delayed`` (planned)
+   * - R32
+     - Any event, and any access of address 0x008C, in this release. The
+       specification gave format version 0x03 in header beat 0 and listed
+       INPUT_MODE as a read-write register, but the RTL and the reference
+       model do not build the mode, so they send version 0x02 and answer
+       SLVERR there. A test written from the specification fails on every
+       event.
+     - medium
+     - The specification says at the start of the mode that it is not yet
+       built, that 0x008C answers SLVERR and changes no state like an
+       unlisted address, and that events keep version 0x02 with bit 30 zero
+       until the release that builds the mode raises it to 0x03.
+     - ``input_mode_absent`` (planned)
    * - 15
      - With the run FIFO full, an accept enters the queue behind the newest run
        and the next overflow extends that run, so one event is duplicated and
