@@ -635,11 +635,13 @@ division with one stage per bit. Because ``8|N|/D`` is twice the magnitude
        ``y`` and correction bit registered, history of ``n-1`` read and that of
        ``n`` written
    * - 62
-     - ``N`` (17 bits), ``D`` (18 bits), ``|N|`` and the sign, tests of the
-       clip, the set, the correction and ``D > 0``
+     - ``N = c - a`` and ``a - c`` (17 bits each) and ``D`` (18 bits) side by
+       side, tests of the clip, the set and the correction
    * - 63
-     - limit test ``|N| >= 2D`` (``h >= 16``), remainder set to ``8|N|`` (19
-       bits)
+     - sign of ``N`` from the borrow of ``c - a``, ``|N|`` picked by it,
+       ``D > 0``, limit test ``|N| >= 2D`` (``h >= 16``) as two compares of
+       ``c - a`` and ``a - c`` with ``2D`` picked by the same sign, remainder
+       set to ``8|N|`` (19 bits)
    * - 64 to 67
      - quotient bits 3 to 0: the remainder is compared with ``D << k`` (20
        bits) and reduced when not smaller
@@ -653,6 +655,13 @@ division with one stage per bit. Because ``8|N|/D`` is twice the magnitude
    * - 78
      - ``time_t[4:0]`` and ``time_ok`` (every condition except ``id'[n]``) to
        ``eb_cal``
+
+Stage 62 holds only adds that do not wait for each other. Negating ``c - a``
+for ``|N|``, or testing ``D`` against zero, in the cycle that forms them would
+put a second carry chain or a zero test behind the first. That is deeper than
+the three-input add of the filter, which met the large build by a few
+picoseconds only. The pipeline has spare stages before offset 77, so the
+split costs no latency.
 
 ``eb_cal`` of an odd slice loads the time word at offset 79 when ``tag_78``
 shows an oversampled crossing, with ``timed = time_ok & dec_id``, which also

@@ -325,6 +325,19 @@ and are not yet written.
        unlisted address, and that events keep version 0x02 with bit 30 zero
        until the release that builds the mode raises it to 0x03.
      - ``input_mode_absent`` (planned)
+   * - R33
+     - Stage 62 of ``eb_subtime`` formed ``N = c - a`` and then ``|N|`` by
+       negating it, and ``D = 2b - a - c`` and then ``D > 0``, in one cycle.
+       Each is a carry chain behind a carry chain or a zero test behind a
+       three-input add. Both are deeper than the stage-4 add of the filter,
+       a three-input add that met the large build by 2.5 ps, and the filter
+       total missed by 1 ps while it was a three-input add.
+     - medium
+     - Stage 62 forms ``c - a``, ``a - c`` and ``D`` side by side. Stage 63
+       picks ``|N|`` and the sign by the borrow, tests ``D > 0`` and makes the
+       limit test as two compares picked by the sign. The result still
+       leaves at offset 78.
+     - synthesis of the odd slice (planned)
    * - 15
      - With the run FIFO full, an accept enters the queue behind the newest run
        and the next overflow extends that run, so one event is duplicated and
