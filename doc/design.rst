@@ -704,6 +704,12 @@ history (15 channels × 20 bits). The link is 20 wires per pair, the tag one bit
 wider (about 105 flip-flops along the chain) and the readout ring 128 bits
 larger. No macro is added.
 
+The layout takes ``eb_slice`` with its default parameter, ``SLICE = 0``, which
+builds an even slice with no ``eb_subtime`` and no partner paths. Once the mode
+is built, ``eb_slice`` is also laid out, checked for equivalence and run from
+reset as an odd slice (``SLICE = 1``), and ``eb_subtime`` on its own, so that
+the estimate and the paths from the link are placed and timed.
+
 Reset
 -----
 

@@ -338,6 +338,17 @@ and are not yet written.
        limit test as two compares picked by the sign. The result still
        leaves at offset 78.
      - synthesis of the odd slice (planned)
+   * - R34
+     - The layout takes every slice unit with its default parameter, and
+       ``eb_slice`` defaults to slice 0, an even slice. ``eb_subtime``, the
+       partner's veto on the link and the time word of ``eb_cal`` exist only
+       in odd slices, so no layout, equivalence check or gate-level reset run
+       would ever see them, and the release would claim every unit routed and
+       proved without them.
+     - medium
+     - ``eb_slice`` is laid out, checked and run from reset also as an odd
+       slice (``SLICE = 1``), and ``eb_subtime`` on its own.
+     - ``make pnr`` with the odd slice (planned)
    * - 15
      - With the run FIFO full, an accept enters the queue behind the newest run
        and the next overflow extends that run, so one event is duplicated and
