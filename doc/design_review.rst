@@ -349,6 +349,18 @@ and are not yet written.
      - ``eb_slice`` is laid out, checked and run from reset also as an odd
        slice (``SLICE = 1``), and ``eb_subtime`` on its own.
      - ``make pnr`` with the odd slice (planned)
+   * - R35
+     - L1 = 2, L2 = 5 and a pulse centred on position 3 of a train. The set
+       changes from 1 to 2 between ``y'[n-1]`` and ``y'[n]``, so condition 5
+       leaves the crossing untimed, but the specification said that the
+       condition fails only at the first crossing of a train. A test or
+       coverage point built from that sentence expects a time at positions
+       3 and 6 and at the empty crossing after a short train.
+     - low
+     - The specification says that condition 5 fails at every crossing whose
+       set differs from that of the crossing before, and lists the positions
+       for the limits of its set-map example.
+     - ``oversampled_sets`` (planned)
    * - 15
      - With the run FIFO full, an accept enters the queue behind the newest run
        and the next overflow extends that run, so one event is duplicated and

@@ -1051,8 +1051,11 @@ and otherwise ``t`` is 0 and the crossing is untimed:
 #. ``D > 0``.
 
 These keep the parabola to three unclipped points of one filter on one
-baseline. Condition 5 fails at the first crossing of every train whose set
-differs from that of the crossing before. Condition 6 fails at every crossing
+baseline. Condition 5 fails at every crossing whose set differs from that of
+the crossing before, not only at the start of a train. With the limits of the
+example in Coefficient sets, Set map (``L1 = 2``, ``L2 = 5``), it fails at
+positions 1, 3 and 6 of a train and at the empty crossing after a train that
+ends at position 5 or less. Condition 6 fails at every crossing
 while only one channel of a pair has its correction applied, for example after
 a mode commit until the partner channel has learned its table again (see Mode
 commits).
