@@ -598,7 +598,11 @@ so the link carries the two bits that the primary's veto stage uses, from
 registers, in the cycle in which that stage takes them (offset 77, one cycle
 after the inputs of ``eb_decide``). The counter of the channel was last written
 a crossing earlier, so the primary can read it a cycle ahead and register its
-zero test for the link. In an oversampled crossing (``tag_77``) the partner's veto
+zero test for the link. The exception is a first BCR after reset in a phase-0
+cycle, which leaves a crossing of one cycle, so channel 0 is decided in two
+cycles in a row. The early read then falls in the cycle that writes the
+counter, so the zero test takes the value being written when the channel
+decided in the cycle before is the same one. In an oversampled crossing (``tag_77``) the partner's veto
 stage uses ``link_cand & link_veto_clear`` with its own ``mid'`` clear as its
 candidate, so ``id'[n]`` is the primary's identification passed through the
 partner's own mask and counter, and both veto stages run in the same cycle. Feeding the partner with ``cand`` alone

@@ -361,6 +361,19 @@ and are not yet written.
        set differs from that of the crossing before, and lists the positions
        for the limits of its set-map example.
      - ``oversampled_sets`` (planned)
+   * - R36
+     - Decision table 0xFFFFFFFF (a candidate in every crossing), the mode
+       committed at a crossing 0 before the first BCR after reset, and that
+       BCR in a phase-0 cycle, so crossing n lasts one cycle. The primary
+       identifies channel 0 at n, and a masked late sample of n-3 sets
+       ``mid'[n]`` but not ``mid'[n+1]``. The primary reads its counter for
+       n+1 a cycle ahead, which is the cycle that writes it for n, so
+       ``link_veto_clear`` is stale. The partner, whose own counter is zero,
+       is identified at n+1 and the primary is not.
+     - low
+     - The early read of the primary's counter takes the value being written
+       when the same channel was decided in the cycle before.
+     - ``oversampled_first_bcr`` (planned)
    * - 15
      - With the run FIFO full, an accept enters the queue behind the newest run
        and the next overflow extends that run, so one event is duplicated and
