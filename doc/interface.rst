@@ -1167,7 +1167,8 @@ Mode commits
 
 A commit that changes the mode at ``B`` switches the time words, the partner's
 decision, the sums, the frame flag, the rate meters and the event header from
-crossing ``B`` on, and nothing else changes with it. The filter outputs around
+crossing ``B`` on, and apart from the correction (below) nothing else changes
+with it. The filter outputs around
 the boundary are ordinary outputs of the lanes, whatever the front end sent,
 so the estimate of ``B`` uses ``y'[B-1]``, computed before the boundary from
 the late samples of ``B-3`` to ``B+1``. The block cannot tell when the front
