@@ -1607,3 +1607,8 @@ Known issues
        the instrumented large-build testbench did not finish compiling in 32
        minutes. The large build adds no statement that the small build lacks
        apart from the RAM mapping, which the RAM unit tests cover.
+   * - Oversampled input mode not built
+     - The interface specifies the 80 MHz oversampled mode, but the RTL and
+       the model do not have it yet. ``INPUT_MODE`` answers SLVERR, every
+       crossing is in normal mode, and the tests that the design review plans
+       for the mode are not written.

@@ -144,6 +144,6 @@ windows in which the model accepts either value; an eqy pass is not trusted
 alone; the set of a filter output whose samples straddle the first BCR after
 reset, and a COMMIT write in the cycle of that BCR, are specified but not
 compared by a test; the last `.ci/run` took 39.5 minutes, past the half hour
-aimed at. The block is laid out unit by
+aimed at; the oversampled input mode is specified but not yet built. The block is laid out unit by
 unit from one config and SDC, because the small build is far past 40,000
 cells.
