@@ -6,9 +6,14 @@ reviewers who had no part in it. A second review of the plan added cases 15 to
 18, and a review of the reworked overflow rule of the readout added cases 19 to
 30. Case R15 was added when the reset was given a register tree, and a review of
 the bunch-position correction added cases R16 to R19, and a review of the
-coefficient sets switched by train position added cases R20 to R23. Each row
+coefficient sets switched by train position added cases R20 to R23. A review
+of the 80 MHz oversampled input mode added cases R24 to R28, cases R29 and
+R30 were found when that mode was written into the specification, and a review
+of that specification added cases R31 to R36. Each row
 gives the failing case, its severity, the fix that is now in the
-specification, and the test or run that covers it. Every test named here is in the suite.
+specification, and the test or run that covers it. Every test named here is in
+the suite, except the tests marked planned, which cover the oversampled mode
+and are not yet written.
 
 .. list-table::
    :header-rows: 1
@@ -213,6 +218,162 @@ specification, and the test or run that covers it. Every test named here is in t
        128 two-bit entries beside the pipeline memory and covered by the same
        overwrite and never-written checks as the rows.
      - ``readout``, ``sets_ring_overwrite``
+   * - R24
+     - Veto window 3, a mode commit at boundary B with late samples already on
+       the partner's lane, and a pulse 14 ns after the on-time instant of B-1.
+       The partner, still in normal mode, identifies B-1 from its late
+       samples, the primary identifies B, and a partner that copies the
+       primary's bit identifies B too. The partner channel then has two
+       identifications inside the veto window in frames and events, and the
+       same happens from oversampled to normal mode.
+     - high
+     - The partner's final veto takes the primary's decision in oversampled
+       mode, so one counter serves the channel in both modes. The
+       specification lists the crossings after a mode change where partner
+       and primary differ (changed by case R29).
+     - ``oversampled_mode_commit`` (planned)
+   * - R25
+     - L1 = 2, crossing n-1 empty (set 0) and n the first of a train (set 1),
+       a pulse centred on n. With set 1 throughout, a = c = 700 and b = 1000,
+       but ``y'[n-1]`` from set 0 gives a = 600, so t = 1 instead of 0, marked
+       timed, at every train start of every orbit.
+     - medium
+     - A crossing is untimed when ``y'[n-1]`` and ``y'[n]`` were computed
+       with different sets.
+     - ``oversampled_sets`` (planned)
+   * - R26
+     - A pulse at 1.05 times full scale that peaks near a late sampling
+       instant. The late sample clips by 5 %, the on-time samples stay below
+       the saturation code, the primary identifies the pulse as unsaturated,
+       and the biased time is marked timed.
+     - medium
+     - A saturated sample in any of the three filter windows, on either lane,
+       leaves the crossing untimed, and so does a masked one, because a
+       partner with a masked late sample in its window is not identified. The
+       partner keeps its saturation bits in its history.
+     - ``oversampled_saturation`` (planned)
+   * - R27
+     - A mode commit clears the partner's installed bit but not the primary's,
+       and relearning takes up to 5.5 s at k = 8. Meanwhile b is corrected by
+       a 100-count baseline and a and c are not, so a = 600, b = 1000,
+       c = 800 (t = 1) is seen as 700, 1000, 900 (t = 2), marked timed, and
+       small pulses lose D > 0.
+     - medium
+     - The crossing is untimed unless the correction was applied to all three
+       of ``y'[n-1]``, ``y[n]`` and ``y'[n]`` or to none. The link carries
+       the primary's bit for every crossing. Asking only that both channels
+       agree at n-1 and at n would pass a boundary where both change
+       together.
+     - ``oversampled_correction`` (planned)
+   * - R28
+     - An on-time lane at a legal skew of 8 cycles. Its late words, sent as
+       soon as they are sampled, arrive at 15.5 cycles, outside the window, so
+       every partner channel is masked with a sticky flag and nothing is
+       timed.
+     - low
+     - Each lane of a pair must meet the window on its own. The specification
+       allows an on-time skew of at most 6 cycles for late words sent as soon
+       as they are sampled, and 7 to 14 when the late words go one crossing
+       later with a partner coarse delay one smaller (changed by case R31).
+     - ``oversampled_skew`` (planned)
+   * - R29
+     - Veto window 2, a mode commit at B after the partner identified B-1 on
+       its own samples, and a primary candidate at every second crossing from
+       B on (pulses 50 ns apart, or noise peaks under a peak threshold of 0).
+       With the primary's candidate fed to the partner's veto, the primary
+       identifies B, B+4, B+8 and on, and the partner B+2, B+6 and on, for as
+       long as the candidates last, so no time word sits at an identification
+       of the primary.
+     - medium
+     - The partner's veto takes the primary's identification (its candidate
+       and its counter at zero) and passes it through the partner's own
+       counter. The two then differ only while the partner's counter runs
+       from its own last identification, at most VETO crossings after B.
+     - ``oversampled_veto_train`` (planned)
+   * - R30
+     - A commit at B doubles the coefficients of a pair. For a pulse centred
+       on B-2 the new coefficients give a = c = 600 and b = 1000, but
+       ``y'[B-3]`` was computed with the old ones and gives a = 300, so t = 1
+       instead of 0, marked timed.
+     - low
+     - None. Like the energies of the crossings that mix old and new settings
+       around a commit (R5), the estimate uses the values as they were
+       computed, and the specification lists the crossing so that the model
+       reproduces it. Such commits are rare and timed by software.
+     - ``oversampled_filter_commit`` (planned)
+   * - R31
+     - An on-time lane at skew 10 whose late words go one crossing later, so
+       slot m of the late lane holds the late sample of m-1. With the primary
+       at coarse delay 2 and the partner at 3, as the specification asked,
+       crossing n aligns the on-time sample of n-2 with the late sample of
+       n-4. Every estimate then mixes pulses two crossings apart and is
+       marked timed wherever D > 0.
+     - high
+     - The partner's coarse delay is one crossing smaller than its
+       primary's, and the primary's is at least 1 in that arrangement.
+     - ``oversampled_skew_delayed`` (planned)
+   * - R32
+     - Any event, and any access of address 0x008C, in this release. The
+       specification gave format version 0x03 in header beat 0 and listed
+       INPUT_MODE as a read-write register, but the RTL and the reference
+       model do not build the mode, so they send version 0x02 and answer
+       SLVERR there. A test written from the specification fails on every
+       event.
+     - medium
+     - The specification says at the start of the mode that it is not yet
+       built, that 0x008C answers SLVERR and changes no state like an
+       unlisted address, and that events keep version 0x02 with bit 30 zero
+       until the release that builds the mode raises it to 0x03.
+     - ``input_mode_absent`` (planned)
+   * - R33
+     - Stage 62 of ``eb_subtime`` formed ``N = c - a`` and then ``|N|`` by
+       negating it, and ``D = 2b - a - c`` and then ``D > 0``, in one cycle.
+       Each is a carry chain behind a carry chain or a zero test behind a
+       three-input add. Both are deeper than the stage-4 add of the filter,
+       a three-input add that met the large build by 2.5 ps, and the filter
+       total missed by 1 ps while it was a three-input add.
+     - medium
+     - Stage 62 forms ``c - a``, ``a - c`` and ``D`` side by side. Stage 63
+       picks ``|N|`` and the sign by the borrow, tests ``D > 0`` and makes the
+       limit test as two compares picked by the sign. The result still
+       leaves at offset 78.
+     - synthesis of the odd slice (planned)
+   * - R34
+     - The layout takes every slice unit with its default parameter, and
+       ``eb_slice`` defaults to slice 0, an even slice. ``eb_subtime``, the
+       partner's veto on the link and the time word of ``eb_cal`` exist only
+       in odd slices, so no layout, equivalence check or gate-level reset run
+       would ever see them, and the release would claim every unit routed and
+       proved without them.
+     - medium
+     - ``eb_slice`` is laid out, checked and run from reset also as an odd
+       slice (``SLICE = 1``), and ``eb_subtime`` on its own.
+     - ``make pnr`` with the odd slice (planned)
+   * - R35
+     - L1 = 2, L2 = 5 and a pulse centred on position 3 of a train. The set
+       changes from 1 to 2 between ``y'[n-1]`` and ``y'[n]``, so condition 5
+       leaves the crossing untimed, but the specification said that the
+       condition fails only at the first crossing of a train. A test or
+       coverage point built from that sentence expects a time at positions
+       3 and 6 and at the empty crossing after a short train.
+     - low
+     - The specification says that condition 5 fails at every crossing whose
+       set differs from that of the crossing before, and lists the positions
+       for the limits of its set-map example.
+     - ``oversampled_sets`` (planned)
+   * - R36
+     - Decision table 0xFFFFFFFF (a candidate in every crossing), the mode
+       committed at a crossing 0 before the first BCR after reset, and that
+       BCR in a phase-0 cycle, so crossing n lasts one cycle. The primary
+       identifies channel 0 at n, and a masked late sample of n-3 sets
+       ``mid'[n]`` but not ``mid'[n+1]``. The primary reads its counter for
+       n+1 a cycle ahead, which is the cycle that writes it for n, so
+       ``link_veto_clear`` is stale. The partner, whose own counter is zero,
+       is identified at n+1 and the primary is not.
+     - low
+     - The early read of the primary's counter takes the value being written
+       when the same channel was decided in the cycle before.
+     - ``oversampled_first_bcr`` (planned)
    * - 15
      - With the run FIFO full, an accept enters the queue behind the newest run
        and the next overflow extends that run, so one event is duplicated and

@@ -8,7 +8,10 @@ samples and results for every Level-1 accept.
 
 Release 1.2, which adds the coefficient sets switched by bunch-train position
 to release 1.1 (per-bunch-position pedestal correction). The ID register reads
-version 1.2 (major 1, minor 2), and the `registers` test checks it.
+version 1.2 (major 1, minor 2), and the `registers` test checks it. The next
+item of later work, an 80 MHz oversampled input mode with sub-crossing timing,
+is specified in `doc/interface.rst` (Oversampled input mode) but not yet built,
+and is not part of the release.
 
 ```
  s_lane_data (16 lanes x 16 bit)
@@ -140,6 +143,7 @@ the synthesis margin of the large build are thin; coverage is measured on the
 small build; mutant row m65 is the second waived row; a software table write
 and the learning status have windows in which the model accepts either value;
 an eqy pass is not trusted alone; the quiet `.ci/run` of release 1.2 took
-30 min 48 s, 48 s past the half hour aimed at, after two attempts. The block is laid out unit by
+30 min 48 s, 48 s past the half hour aimed at, after two attempts. Beyond the
+release, the oversampled input mode is specified but not built. The block is laid out unit by
 unit from one config and SDC, because the small build is far past 40,000
 cells.
