@@ -124,10 +124,11 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Efficiency, saturated | at least 99 % | 99.405 % (small), 99.495 % (large) | `make test` (`efficiency_sat_*`) |
 | Efficiency, unsaturated, four coefficient sets across trains | at least 99.5 % | 99.917 % (small), 99.925 % (large) | `make test` (`efficiency_sets_unsat_*`) |
 | Efficiency, saturated, four coefficient sets across trains | at least 99 % | 99.745 % (small), 99.770 % (large) | `make test` (`efficiency_sets_sat_*`) |
-| Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds (figures in `doc/results.rst`); one whole `make pnr` run on release 1.2: all 17 units routed with no DRC violation, met setup and hold at WC and BC (thinnest: `eb_slice` 4.8 ps setup at WC, `eb_frame` 4.7 ps hold at BC), all proved equal to their RTL, every reset run passing | `make synth`, `make pnr` |
+| Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds (large 5.9 ps, small 8.3 ps); one whole `make pnr` run on release 1.2: all 17 units routed with no DRC violation, met setup and hold at WC and BC (thinnest: `eb_slice` 4.8 ps setup at WC, `eb_frame` 4.7 ps hold at BC), all proved equal to their RTL, every reset run passing | `make synth`, `make pnr` |
 | Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 65 of 65 cover points hit (six line and branch exclusions, each with its reason) | `make coverage` |
 | Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved; the readout order without a bound in two halves that meet at the descriptor FIFO; 15 checks pass | `make formal` |
 | Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 113 rows in five draws: 100 killed, 11 proved equivalent, 2 waived | `make mutants` |
+| CI run time | half an hour (aim) | 30 min 48 s on 8 cores, missed by 48 s after two attempts | `.ci/run` (`make lint test test-second elab coverage formal mutants`) |
 
 ## Known issues
 
