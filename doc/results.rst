@@ -537,7 +537,7 @@ CI run time
 Release 1.2 was measured with ``.ci/run`` on a clean clone, with an empty
 ``HOME`` (so an empty compiler cache) and nothing else running on this 8-core
 machine, started as ``HOME=EMPTY_DIR CI=true bash .ci/run`` in the clone and
-timed from start to exit. Every goal passed in both runs below.
+timed from start to exit. Every goal passed in the three runs below.
 
 .. list-table::
    :header-rows: 1
@@ -553,9 +553,15 @@ timed from start to exit. Every goal passed in both runs below.
      - 1,960 s (32 min 40 s)
      - elab 7, lint 40, test-second 524, formal 1,117, test 1,399,
        coverage 1,591, mutants 1,949
+   * - 1179e32
+     - 1,823 s (30 min 23 s)
+     - elab 6, lint 35, test-second 441, formal 743, coverage 1,338,
+       test 1,779, mutants 1,812
 
-Both miss the half hour that the requirements aim at, the first by 48 s, and
-the known issues list it with the better figure. The run is bound by its total
+All three miss the half hour that the requirements aim at. The third is a
+run of the final code of this release, whose build and test files are those
+of the first, so the spread of the first and third (1,848 s and 1,823 s) is
+that of the machine. The known issues list the miss. The run is bound by its total
 work rather than by one long chain. Before the changes below, a run of the
 same checks with four job slots, on a machine that a layout shared, spent
 13,514 s of processor time, and the quiet 8-core run of the previous landing
@@ -1682,10 +1688,11 @@ Known issues
        Synthesis met the large build with 5.9 ps on the filter total. An RTL
        change in any of these units can tip them.
    * - CI run time
-     - The quiet ``.ci/run`` of release 1.2 took 30 min 48 s (1,848 s) on an
-       8-core machine, 48 s past the half hour that the requirements aim at,
-       after two attempts (the second took 1,960 s and its change was taken
-       back). The run is bound by its total work, about half of it the mutant
+     - The quiet ``.ci/run`` of the final code of release 1.2 took 30 min
+       23 s (1,823 s) on an 8-core machine, 23 s past the half hour that the
+       requirements aim at, after two attempts at shortening it (the first
+       run of the changes took 1,848 s, the second 1,960 s and its change was
+       taken back). The run is bound by its total work, about half of it the mutant
        rows (see Verification runs, CI run time).
    * - Coverage of the large build
      - ``make coverage`` takes the small build and the unit tests only, because

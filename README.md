@@ -128,7 +128,7 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 65 of 65 cover points hit (six line and branch exclusions, each with its reason) | `make coverage` |
 | Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved; the readout order without a bound in two halves that meet at the descriptor FIFO; 15 checks pass | `make formal` |
 | Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 113 rows in five draws: 100 killed, 11 proved equivalent, 2 waived | `make mutants` |
-| CI run time | half an hour (aim) | 30 min 48 s on 8 cores, missed by 48 s after two attempts | `.ci/run` (`make lint test test-second elab coverage formal mutants`) |
+| CI run time | half an hour (aim) | 30 min 23 s on 8 cores, missed by 23 s after two attempts | `.ci/run` (`make lint test test-second elab coverage formal mutants`) |
 
 ## Known issues
 
@@ -144,7 +144,7 @@ the synthesis margin of the large build are thin; coverage is measured on the
 small build; mutant row m65 is the second waived row; a software table write
 and the learning status have windows in which the model accepts either value;
 an eqy pass is not trusted alone; the quiet `.ci/run` of release 1.2 took
-30 min 48 s, 48 s past the half hour aimed at, after two attempts. Beyond the
+30 min 23 s, 23 s past the half hour aimed at, after two attempts. Beyond the
 release, the oversampled input mode is specified but not built. The block is laid out unit by
 unit from one config and SDC, because the small build is far past 40,000
 cells.
