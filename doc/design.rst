@@ -593,6 +593,28 @@ before the partner's logic.
      - ``eb_decide``
      - the primary's veto counter is zero at ``n``
 
+.. list-table:: Ports of the pair link on ``eb_slice``
+   :header-rows: 1
+
+   * - Output of slice ``2p``
+     - Input of slice ``2p+1``
+     - Width
+   * - ``m_link_y``
+     - ``s_link_y``
+     - 16
+   * - ``m_link_corrected``
+     - ``s_link_corrected``
+     - 1
+   * - ``m_link_satpulse``
+     - ``s_link_satpulse``
+     - 1
+   * - ``m_link_cand``
+     - ``s_link_cand``
+     - 1
+   * - ``m_link_veto_clear``
+     - ``s_link_veto_clear``
+     - 1
+
 The partner's veto stage must decide ``n`` in the same cycle as the primary's,
 so the link carries the two bits that the primary's veto stage uses, from
 registers, in the cycle in which that stage takes them (offset 77, one cycle
@@ -628,6 +650,42 @@ division with one stage per bit. Because ``8|N|/D`` is twice the magnitude
 ``4|N|/D``, we compute ``h = floor(8|N|/D)`` limited to 15 and take
 ``m = (h + 1) >> 1``, which rounds halves up and stops at 8 (``h = 15`` gives
 8). No divide operator is used.
+
+.. list-table:: Ports of ``eb_subtime`` (besides ``clk`` and ``rst_n``)
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Offset
+     - Meaning
+   * - ``tag_60``, ``tag_76``, ``tag_78``
+     - in
+     - 60, 76, 78
+     - timing tags (phase, valid, set, mode)
+   * - ``fir_y[15:0]``, ``fir_set[1:0]``, ``fir_corrected``
+     - in
+     - 60
+     - own ``y'[n]``, its set and correction bit
+   * - ``link_y[15:0]``, ``link_corrected``
+     - in
+     - 60
+     - the primary's ``y[n]`` and correction bit, from the link
+   * - ``sat_pulse``
+     - in
+     - 76
+     - own ``satpulse'[n]``
+   * - ``link_satpulse``
+     - in
+     - 76
+     - the primary's ``satpulse[n]``, from the link
+   * - ``time_t[4:0]``
+     - out
+     - 78
+     - ``t``, zero unless ``time_ok``
+   * - ``time_ok``
+     - out
+     - 78
+     - every timed condition except ``id'[n]``
 
 .. list-table:: ``eb_subtime`` pipeline, crossing ``n`` of channel ``c``
    :header-rows: 1

@@ -70,6 +70,9 @@
 `define EB_TIME_LIMIT        8
 `define EB_SUBTIME_N_W       17
 `define EB_SUBTIME_D_W       18
+`define EB_SUBTIME_H_W       4
+`define EB_SUBTIME_H_MAX     4'd15
+`define EB_SUBTIME_HISTORY_W 20
 
 // Pedestal tracker fixed point
 `define EB_PED_FRAC_W        8
@@ -106,7 +109,7 @@
 `define EB_RESULT_SPARE      15
 
 // Timing tag, one per crossing, advanced one cycle per stage by the shared chain
-`define EB_TAG_W             39
+`define EB_TAG_W             40
 `define EB_TAG_PHASE         3:0
 `define EB_TAG_CROSSING      15:4
 `define EB_TAG_INDEX         27:16
@@ -120,6 +123,7 @@
 `define EB_TAG_SET           36:35
 `define EB_TAG_SETTLED       37
 `define EB_TAG_SETS_ON       38
+`define EB_TAG_OVERSAMPLED   39
 
 // Pipeline offsets in cycles after the nominal arrival of word (n, c)
 `define EB_OFF_ALIGN_OUT     22
@@ -133,7 +137,9 @@
 `define EB_OFF_SET_SELECT    53
 `define EB_OFF_LEARN_SNAPSHOT 41
 `define EB_OFF_ID_IN         76
+`define EB_OFF_LINK          77
 `define EB_OFF_DECIDE_OUT    78
+`define EB_OFF_TIME_OUT      78
 `define EB_OFF_RESULT_OUT    79
 `define EB_OFF_FRAME_HEADER  105
 `define EB_ALIGN_READ        20

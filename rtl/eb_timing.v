@@ -384,6 +384,7 @@ module eb_timing (
   assign tag_out[`EB_TAG_SET] = empty ? 2'd0 : fill_set_reg;
   assign tag_out[`EB_TAG_SETTLED] = settled_reg;
   assign tag_out[`EB_TAG_SETS_ON] = sets_on_reg;
+  assign tag_out[`EB_TAG_OVERSAMPLED] = 1'b0;
 
   // The framing loads its output words a cycle ahead, paced by this phase.
   assign phase_next = next_phase;
