@@ -25,6 +25,7 @@ rtl/eb_peak.v
 rtl/eb_sat.v
 rtl/eb_decide.v
 rtl/eb_cal.v
+rtl/eb_subtime.v
 rtl/eb_playback.v
 rtl/eb_spy.v
 rtl/eb_bunch_ped.v
