@@ -2,7 +2,8 @@
 // crossing n is computed from y[n] as soon as it leaves the filter (settings
 // read, offset subtraction, two half products, their sum, clip and noise cut)
 // and parked in a per-channel register until the decision of n arrives. The
-// last stage joins the two into the result word and tower ET.
+// last stage joins the two into the result word and tower ET. In an odd slice
+// that stage sends the partner's time word instead in oversampled crossings.
 `include "eb_defs.vh"
 
 module eb_cal #(
@@ -16,7 +17,7 @@ module eb_cal #(
     input  wire [              31:0] cfg_wdata,
     input  wire [               3:0] cfg_wstrb,
     output wire [              31:0] cfg_rdata,
-    // only the phase, commit and valid fields of the tags are used
+    // only the phase, commit, valid and mode fields of the tags are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     `EB_TAG_W-1:0] tag_60,
     input  wire [     `EB_TAG_W-1:0] tag_78,
@@ -27,6 +28,11 @@ module eb_cal #(
     input  wire                      dec_sat,
     input  wire                      dec_satpulse,
     input  wire                      dec_mid,
+    // the time of a partner, used in odd slices only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  `EB_TIME_T_W-1:0] time_t,
+    input  wire                      time_ok,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [    `EB_LANE_W-1:0] result_word,
     output wire [      `EB_ET_W-1:0] tower_et
 );
@@ -273,6 +279,32 @@ module eb_cal #(
     result_next[`EB_RESULT_MASK] = dec_mid;
   end
 
+  // An odd slice sends the time word in oversampled crossings. Even slices
+  // build none of it.
+  wire time_select;
+  wire [`EB_LANE_W-1:0] time_word;
+
+  generate
+    if ((SLICE % 2) == 1) begin : g_time
+      wire timed = time_ok && dec_id;
+      reg [`EB_LANE_W-1:0] word;
+
+      always @(*) begin
+        word = {`EB_LANE_W{1'b0}};
+        word[`EB_TIME_T] = timed ? time_t : {`EB_TIME_T_W{1'b0}};
+        word[`EB_TIME_TIMED] = timed;
+        word[`EB_RESULT_ID] = dec_id;
+        word[`EB_RESULT_MASK] = dec_mid;
+      end
+
+      assign time_select = tag_78[`EB_TAG_OVERSAMPLED];
+      assign time_word   = word;
+    end else begin : g_no_time
+      assign time_select = 1'b0;
+      assign time_word   = {`EB_LANE_W{1'b0}};
+    end
+  endgenerate
+
   reg [`EB_LANE_W-1:0] result_word_reg;
   reg [ET_W-1:0] tower_et_reg;
   reg [31:0] cfg_rdata_reg;
@@ -283,8 +315,16 @@ module eb_cal #(
       tower_et_reg <= {ET_W{1'b0}};
       cfg_rdata_reg <= 32'h0000_0000;
     end else begin
-      result_word_reg <= result_valid ? result_next : {`EB_LANE_W{1'b0}};
-      tower_et_reg <= (result_valid && dec_id) ? et_field : {ET_W{1'b0}};
+      if (!result_valid) begin
+        result_word_reg <= {`EB_LANE_W{1'b0}};
+        tower_et_reg <= {ET_W{1'b0}};
+      end else if (time_select) begin
+        result_word_reg <= time_word;
+        tower_et_reg <= time_word[`EB_RESULT_ET];
+      end else begin
+        result_word_reg <= result_next;
+        tower_et_reg <= dec_id ? et_field : {ET_W{1'b0}};
+      end
       cfg_rdata_reg <= cal_read | cut_read;
     end
   end
