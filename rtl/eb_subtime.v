@@ -41,7 +41,8 @@ module eb_subtime #(
   localparam H_W = `EB_SUBTIME_H_W;
   localparam T_W = `EB_TIME_T_W;
   localparam REMAINDER_W = N_W + 2;
-  localparam COMPARE_W = D_W + 2;
+  localparam DIVISOR_W = D_W - 1;
+  localparam COMPARE_W = DIVISOR_W + H_W - 1;
   localparam DIFFERENCE_W = COMPARE_W + 1;
   localparam VALUE_W = Y_W + SET_W + 1;
 
@@ -125,7 +126,7 @@ module eb_subtime #(
 
   // offset 62: independent adds and the value tests
   wire [N_W-1:0] c_minus_a = {1'b0, c_61_reg} - {1'b0, a_61_reg};
-  wire [N_W-1:0] a_minus_c = {1'b0, a_61_reg} - {1'b0, c_61_reg};
+  wire [N_W-2:0] a_minus_c = a_61_reg - c_61_reg;
   wire [D_W-1:0] denominator = {1'b0, b_61_reg, 1'b0} - {2'b00, a_61_reg} - {2'b00, c_61_reg};
 
   wire clipped = (a_61_reg == {Y_W{1'b0}}) || (a_61_reg == Y_FULL) ||
@@ -137,7 +138,7 @@ module eb_subtime #(
 
   reg valid_62_reg;
   reg [N_W-1:0] c_minus_a_62_reg;
-  reg [N_W-1:0] a_minus_c_62_reg;
+  reg [N_W-2:0] a_minus_c_62_reg;
   reg [D_W-1:0] denominator_62_reg;
   reg values_ok_62_reg;
 
@@ -145,7 +146,7 @@ module eb_subtime #(
     if (!rst_n) begin
       valid_62_reg <= 1'b0;
       c_minus_a_62_reg <= {N_W{1'b0}};
-      a_minus_c_62_reg <= {N_W{1'b0}};
+      a_minus_c_62_reg <= {(N_W - 1) {1'b0}};
       denominator_62_reg <= {D_W{1'b0}};
       values_ok_62_reg <= 1'b0;
     end else begin
@@ -157,61 +158,43 @@ module eb_subtime #(
     end
   end
 
-  // offset 63: sign, magnitude, limit and the first remainder
+  // offset 63: sign, magnitude and the first remainder
   wire negative = c_minus_a_62_reg[N_W-1];
-  wire [N_W-2:0] magnitude = negative ? a_minus_c_62_reg[N_W-2:0] : c_minus_a_62_reg[N_W-2:0];
+  wire [N_W-2:0] magnitude = negative ? a_minus_c_62_reg : c_minus_a_62_reg[N_W-2:0];
   wire denominator_positive = !denominator_62_reg[D_W-1] && (|denominator_62_reg);
-
-  // Both differences are compared with 2D as signed values, so a negative one
-  // never reaches the limit and the sign only picks the result.
-  wire signed [COMPARE_W-1:0] twice_denominator = {
-    denominator_62_reg[D_W-1], denominator_62_reg, 1'b0
-  };
-  wire signed [COMPARE_W-1:0] c_minus_a_wide = {
-    {(COMPARE_W - N_W) {c_minus_a_62_reg[N_W-1]}}, c_minus_a_62_reg
-  };
-  wire signed [COMPARE_W-1:0] a_minus_c_wide = {
-    {(COMPARE_W - N_W) {a_minus_c_62_reg[N_W-1]}}, a_minus_c_62_reg
-  };
-  wire rising_limit = c_minus_a_wide >= twice_denominator;
-  wire falling_limit = a_minus_c_wide >= twice_denominator;
 
   reg valid_63_reg;
   reg negative_63_reg;
-  reg limit_63_reg;
   reg ok_63_reg;
   reg [REMAINDER_W-1:0] remainder_63_reg;
-  reg [D_W-2:0] divisor_63_reg;
+  reg [DIVISOR_W-1:0] divisor_63_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_63_reg <= 1'b0;
       negative_63_reg <= 1'b0;
-      limit_63_reg <= 1'b0;
       ok_63_reg <= 1'b0;
       remainder_63_reg <= {REMAINDER_W{1'b0}};
-      divisor_63_reg <= {(D_W - 1) {1'b0}};
+      divisor_63_reg <= {DIVISOR_W{1'b0}};
     end else begin
       valid_63_reg <= valid_62_reg;
       negative_63_reg <= negative;
-      limit_63_reg <= negative ? falling_limit : rising_limit;
       ok_63_reg <= values_ok_62_reg && denominator_positive;
       remainder_63_reg <= {magnitude, 3'b000};
-      divisor_63_reg <= denominator_62_reg[D_W-2:0];
+      divisor_63_reg <= denominator_62_reg[DIVISOR_W-1:0];
     end
   end
 
   // offsets 64 to 67: quotient bits 3 to 0
   reg valid_div_reg[0:H_W-1];
   reg negative_div_reg[0:H_W-1];
-  reg limit_div_reg[0:H_W-1];
   reg ok_div_reg[0:H_W-1];
   reg [REMAINDER_W-1:0] remainder_div_reg[0:H_W-1];
-  reg [D_W-2:0] divisor_div_reg[0:H_W-1];
+  reg [DIVISOR_W-1:0] divisor_div_reg[0:H_W-1];
   reg [H_W-1:0] quotient_div_reg[0:H_W-1];
 
   reg [REMAINDER_W-1:0] remainder_in[0:H_W-1];
-  reg [D_W-2:0] divisor_in[0:H_W-1];
+  reg [DIVISOR_W-1:0] divisor_in[0:H_W-1];
   reg [H_W-1:0] quotient_in[0:H_W-1];
   reg [COMPARE_W-1:0] shifted_divisor[0:H_W-1];
   reg [DIFFERENCE_W-1:0] difference[0:H_W-1];
@@ -227,7 +210,7 @@ module eb_subtime #(
       quotient_in[i]  = quotient_div_reg[i-1];
     end
     for (i = 0; i < H_W; i = i + 1) begin
-      shifted_divisor[i] = {{(COMPARE_W - D_W + 1) {1'b0}}, divisor_in[i]} << (H_W - 1 - i);
+      shifted_divisor[i] = {{(COMPARE_W - DIVISOR_W) {1'b0}}, divisor_in[i]} << (H_W - 1 - i);
       difference[i] = {{(DIFFERENCE_W - REMAINDER_W) {1'b0}}, remainder_in[i]} -
           {1'b0, shifted_divisor[i]};
       quotient_bit[i] = !difference[i][DIFFERENCE_W-1];
@@ -239,21 +222,18 @@ module eb_subtime #(
       for (i = 0; i < H_W; i = i + 1) begin
         valid_div_reg[i] <= 1'b0;
         negative_div_reg[i] <= 1'b0;
-        limit_div_reg[i] <= 1'b0;
         ok_div_reg[i] <= 1'b0;
         remainder_div_reg[i] <= {REMAINDER_W{1'b0}};
-        divisor_div_reg[i] <= {(D_W - 1) {1'b0}};
+        divisor_div_reg[i] <= {DIVISOR_W{1'b0}};
         quotient_div_reg[i] <= {H_W{1'b0}};
       end
     end else begin
       valid_div_reg[0] <= valid_63_reg;
       negative_div_reg[0] <= negative_63_reg;
-      limit_div_reg[0] <= limit_63_reg;
       ok_div_reg[0] <= ok_63_reg;
       for (i = 1; i < H_W; i = i + 1) begin
         valid_div_reg[i] <= valid_div_reg[i-1];
         negative_div_reg[i] <= negative_div_reg[i-1];
-        limit_div_reg[i] <= limit_div_reg[i-1];
         ok_div_reg[i] <= ok_div_reg[i-1];
       end
       for (i = 0; i < H_W; i = i + 1) begin
@@ -264,9 +244,10 @@ module eb_subtime #(
     end
   end
 
-  // offset 68: limit, rounding and sign
-  wire [H_W-1:0] quotient = quotient_div_reg[H_W-1];
-  wire [H_W-1:0] h = limit_div_reg[H_W-1] ? `EB_SUBTIME_H_MAX : quotient;
+  // Offset 68: rounding and sign. A quotient of 16 or more leaves every
+  // stage with a remainder of at least its divisor, so the division gives
+  // h = 15 there without a separate limit test.
+  wire [H_W-1:0] h = quotient_div_reg[H_W-1];
   wire [H_W-1:0] halved = {1'b0, h[H_W-1:1]} + {{(H_W - 1) {1'b0}}, h[0]};
   wire [T_W-1:0] rounded = {{(T_W - H_W) {1'b0}}, halved};
   wire [T_W-1:0] signed_time = negative_div_reg[H_W-1] ? -rounded : rounded;
