@@ -136,7 +136,6 @@ module eb_subtime #(
   wire same_correction = (corrected_a_61_reg == corrected_b_61_reg) &&
       (corrected_b_61_reg == corrected_c_61_reg);
 
-  reg valid_62_reg;
   reg [N_W-1:0] c_minus_a_62_reg;
   reg [N_W-2:0] a_minus_c_62_reg;
   reg [D_W-1:0] denominator_62_reg;
@@ -144,17 +143,15 @@ module eb_subtime #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_62_reg <= 1'b0;
-      c_minus_a_62_reg <= {N_W{1'b0}};
-      a_minus_c_62_reg <= {(N_W - 1) {1'b0}};
+      c_minus_a_62_reg   <= {N_W{1'b0}};
+      a_minus_c_62_reg   <= {(N_W - 1) {1'b0}};
       denominator_62_reg <= {D_W{1'b0}};
-      values_ok_62_reg <= 1'b0;
+      values_ok_62_reg   <= 1'b0;
     end else begin
-      valid_62_reg <= valid_61_reg;
-      c_minus_a_62_reg <= c_minus_a;
-      a_minus_c_62_reg <= a_minus_c;
+      c_minus_a_62_reg   <= c_minus_a;
+      a_minus_c_62_reg   <= a_minus_c;
       denominator_62_reg <= denominator;
-      values_ok_62_reg <= valid_61_reg && !clipped && same_set && same_correction;
+      values_ok_62_reg   <= valid_61_reg && !clipped && same_set && same_correction;
     end
   end
 
@@ -163,7 +160,6 @@ module eb_subtime #(
   wire [N_W-2:0] magnitude = negative ? a_minus_c_62_reg : c_minus_a_62_reg[N_W-2:0];
   wire denominator_positive = !denominator_62_reg[D_W-1] && (|denominator_62_reg);
 
-  reg valid_63_reg;
   reg negative_63_reg;
   reg ok_63_reg;
   reg [REMAINDER_W-1:0] remainder_63_reg;
@@ -171,13 +167,11 @@ module eb_subtime #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_63_reg <= 1'b0;
       negative_63_reg <= 1'b0;
       ok_63_reg <= 1'b0;
       remainder_63_reg <= {REMAINDER_W{1'b0}};
       divisor_63_reg <= {DIVISOR_W{1'b0}};
     end else begin
-      valid_63_reg <= valid_62_reg;
       negative_63_reg <= negative;
       ok_63_reg <= values_ok_62_reg && denominator_positive;
       remainder_63_reg <= {magnitude, 3'b000};
@@ -186,7 +180,6 @@ module eb_subtime #(
   end
 
   // offsets 64 to 67: quotient bits 3 to 0
-  reg valid_div_reg[0:H_W-1];
   reg negative_div_reg[0:H_W-1];
   reg ok_div_reg[0:H_W-1];
   reg [REMAINDER_W-1:0] remainder_div_reg[0:H_W-1];
@@ -220,7 +213,6 @@ module eb_subtime #(
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < H_W; i = i + 1) begin
-        valid_div_reg[i] <= 1'b0;
         negative_div_reg[i] <= 1'b0;
         ok_div_reg[i] <= 1'b0;
         remainder_div_reg[i] <= {REMAINDER_W{1'b0}};
@@ -228,11 +220,9 @@ module eb_subtime #(
         quotient_div_reg[i] <= {H_W{1'b0}};
       end
     end else begin
-      valid_div_reg[0] <= valid_63_reg;
       negative_div_reg[0] <= negative_63_reg;
       ok_div_reg[0] <= ok_63_reg;
       for (i = 1; i < H_W; i = i + 1) begin
-        valid_div_reg[i] <= valid_div_reg[i-1];
         negative_div_reg[i] <= negative_div_reg[i-1];
         ok_div_reg[i] <= ok_div_reg[i-1];
       end
@@ -264,7 +254,7 @@ module eb_subtime #(
       end
     end else begin
       time_delay_reg[0] <= signed_time;
-      ok_delay_reg[0]   <= valid_div_reg[H_W-1] && ok_div_reg[H_W-1];
+      ok_delay_reg[0]   <= ok_div_reg[H_W-1];
       for (i = 1; i < DELAY; i = i + 1) begin
         time_delay_reg[i] <= time_delay_reg[i-1];
         ok_delay_reg[i]   <= ok_delay_reg[i-1];
