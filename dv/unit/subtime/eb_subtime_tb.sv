@@ -402,6 +402,20 @@ module eb_subtime_tb;
     end
   endtask
 
+  // Crossing 0 after reset gives D > 0 with clear flags for any a, so only a
+  // history that reads as zero leaves it untimed.
+  task automatic first_crossing();
+    for (int k = 0; k < CHANNELS; k++) begin
+      slot_a[k] = 30000 + 16 * k;
+      slot_b[k] = 60000;
+      slot_set[k] = 0;
+      slot_corrected_own[k] = 1'b0;
+      slot_corrected_link[k] = 1'b0;
+      slot_pulse_own[k] = 1'b0;
+      slot_pulse_link[k] = 1'b0;
+    end
+  endtask
+
   // Crossing 0 after reset, then the directed cases on channel k % 15 in
   // crossing pairs, then random crossings with a short crossing of one cycle
   // in the middle (the first BCR after reset), where channel 0 is handled
@@ -414,10 +428,7 @@ module eb_subtime_tb;
 
     slots = 0;
     add_crossing(crossing++, 1'b1);
-    for (int k = 0; k < CHANNELS; k++) begin
-      slot_a[k] = 1000 + 16 * k;
-      slot_b[k] = 1100 + 16 * k;
-    end
+    first_crossing();
 
     for (int group = 0; group * CHANNELS < cases.size(); group++) begin
       start = slots;
@@ -461,15 +472,7 @@ module eb_subtime_tb;
     slots = 0;
     for (int k = 0; k < 200; k++) add_crossing(k, 1'b1);
     shape_pulses(0, slots);
-    for (int k = 0; k < CHANNELS; k++) begin
-      slot_a[k] = 2000;
-      slot_b[k] = 2100;
-      slot_pulse_own[k] = 1'b0;
-      slot_pulse_link[k] = 1'b0;
-      slot_corrected_own[k] = 1'b0;
-      slot_corrected_link[k] = 1'b0;
-      slot_set[k] = 0;
-    end
+    first_crossing();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -497,13 +500,14 @@ module eb_subtime_tb;
     tag_76 = make_tag(cycle - OFF_SAT);
     tag_78 = make_tag(cycle - OFF_TIME);
 
-    // junk outside the run
+    // Junk outside the run, with set 0 and no correction so that a write of
+    // it to the history would make the first crossing timed.
     s = cycle - OFF_FIR;
     fir_y = in_run(s) ? 16'(slot_a[s]) : 16'($urandom);
     link_y = in_run(s) ? 16'(slot_b[s]) : 16'($urandom);
-    fir_set = in_run(s) ? 2'(slot_set[s]) : 2'($urandom);
-    fir_corrected = in_run(s) ? slot_corrected_own[s] : 1'($urandom);
-    link_corrected = in_run(s) ? slot_corrected_link[s] : 1'($urandom);
+    fir_set = in_run(s) ? 2'(slot_set[s]) : 2'd0;
+    fir_corrected = in_run(s) ? slot_corrected_own[s] : 1'b0;
+    link_corrected = in_run(s) ? slot_corrected_link[s] : 1'b0;
 
     s = cycle - OFF_SAT;
     sat_pulse = in_run(s) ? slot_pulse_own[s] : 1'($urandom);
