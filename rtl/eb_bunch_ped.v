@@ -5,7 +5,8 @@
 // 56, and in the rest of the crossing its port runs install and software
 // read-modify-writes one at a time, installs first. The installed bits are
 // decided at offset 50 of channel 0 of an orbit start, and every channel takes
-// its new installed and apply bits at its own phase, from y[B] on.
+// its new installed and apply bits at its own phase, from y[B] on. In an odd
+// slice a change of the input mode at that point clears every channel.
 `include "eb_defs.vh"
 
 module eb_bunch_ped #(
@@ -53,6 +54,7 @@ module eb_bunch_ped #(
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [              31:0] cfg_rdata,
     output wire [    `EB_CORR_W-1:0] corr,
+    output wire                      corr_applied,
     output wire                      learn_strobe,
     output wire [    `EB_CORR_W-1:0] learn_s,
     output wire                      learn_taint,
@@ -114,6 +116,26 @@ module eb_bunch_ped #(
       (tag_50[`EB_TAG_PHASE] == {PHASE_W{1'b0}});
   wire boundary_renumber = tag_50[`EB_TAG_RESTART];
   wire boundary_commit = tag_50[`EB_TAG_COMMIT];
+
+  // An odd slice serves partner channels, and a mode commit is a setup
+  // change of all of them.
+  wire mode_changed;
+
+  generate
+    if (SLICE % 2 == 1) begin : g_mode
+      wire crossing_start = tag_50[`EB_TAG_VALID] && (tag_50[`EB_TAG_PHASE] == {PHASE_W{1'b0}});
+      reg  mode_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) mode_reg <= 1'b0;
+        else if (crossing_start) mode_reg <= tag_50[`EB_TAG_OVERSAMPLED];
+      end
+
+      assign mode_changed = tag_50[`EB_TAG_OVERSAMPLED] != mode_reg;
+    end else begin : g_no_mode
+      assign mode_changed = 1'b0;
+    end
+  endgenerate
 
   // Port commands are registered, so the columns decide one cycle ahead, from
   // tag_50 registered once.
@@ -178,15 +200,17 @@ module eb_bunch_ped #(
   wire [CHANNELS-1:0] install_channel_bit = channel_bit(install_channel);
   wire [CHANNELS-1:0] install_start_bit = {CHANNELS{install_start_hit}} & install_channel_bit;
 
+  wire [CHANNELS-1:0] setup_cleared = setup_changed_reg | {CHANNELS{mode_changed}};
+
   // installed bits from this boundary on
   wire [CHANNELS-1:0] installed_set = pending_reg |
       (boundary_commit ? armed_reg : {CHANNELS{1'b0}});
   wire [CHANNELS-1:0] installed_next = boundary_renumber ? {CHANNELS{1'b0}} :
-      ((installed_reg | installed_set) & ~setup_changed_reg);
+      ((installed_reg | installed_set) & ~setup_cleared);
 
   wire learn_here = learn_valid && (learn_slice == SLICE_ID);
-  wire gate_cleared = learn_here && |(channel_bit(learn_channel) & setup_changed_reg);
-  wire install_cleared = |(pending_reg & setup_changed_reg);
+  wire gate_cleared = learn_here && |(channel_bit(learn_channel) & setup_cleared);
+  wire install_cleared = |(pending_reg & setup_cleared);
 
   reg gate_changed_reg;
   reg install_changed_reg;
@@ -574,16 +598,22 @@ module eb_bunch_ped #(
 
   reg [CORR_W-1:0] corr_chosen_reg;
   reg [CORR_W-1:0] corr_reg;
+  reg corr_enable_reg;
+  reg corr_applied_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       corr_chosen_reg      <= {CORR_W{1'b0}};
       corr_reg             <= {CORR_W{1'b0}};
+      corr_enable_reg      <= 1'b0;
+      corr_applied_reg     <= 1'b0;
       active_installed_reg <= {CHANNELS{1'b0}};
       active_apply_reg     <= {CHANNELS{1'b0}};
     end else begin
-      corr_chosen_reg <= corr_enable ? entry_now : {CORR_W{1'b0}};
-      corr_reg        <= corr_chosen_reg;
+      corr_chosen_reg  <= corr_enable ? entry_now : {CORR_W{1'b0}};
+      corr_reg         <= corr_chosen_reg;
+      corr_enable_reg  <= corr_enable;
+      corr_applied_reg <= corr_enable_reg;
       if (orbit_start) begin
         active_installed_reg <= (active_installed_reg & ~corr_channel_bit) |
             (installed_decided_reg & corr_channel_bit);
@@ -596,6 +626,7 @@ module eb_bunch_ped #(
   end
 
   assign corr = corr_reg;
+  assign corr_applied = corr_applied_reg;
 
   // learning channel at offset 61
   reg learn_strobe_reg;

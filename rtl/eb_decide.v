@@ -1,7 +1,9 @@
 // Decision for the 15 channels of a slice. The first stage compares y[n]
-// with the channel's range thresholds. The second forms the energy range,
-// looks up the decision table with {range, peak, sat[n], sat[n+1]} and
-// passes the candidate through the channel's final veto counter.
+// with the channel's range thresholds, looks up the decision table with
+// {range, peak, sat[n], sat[n+1]} and reads the zero test of the channel's
+// final veto counter. The second passes the candidate through the veto. Both
+// bits of the first stage leave on the pair link, and an odd slice in an
+// oversampled crossing takes its candidate from the link of its primary.
 `include "eb_defs.vh"
 
 module eb_decide #(
@@ -15,7 +17,7 @@ module eb_decide #(
     input  wire [              31:0] cfg_wdata,
     input  wire [               3:0] cfg_wstrb,
     output wire [              31:0] cfg_rdata,
-    // only the phase, commit and valid fields of the tag are used
+    // only the phase, commit, valid and mode fields of the tag are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     `EB_TAG_W-1:0] tag_76,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -31,7 +33,14 @@ module eb_decide #(
     output wire                      dec_peak,
     output wire                      dec_sat,
     output wire                      dec_satpulse,
-    output wire                      dec_mid
+    output wire                      dec_mid,
+    output wire                      m_link_cand,
+    output wire                      m_link_veto_clear,
+    // only an odd slice reads the link of its primary
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                      s_link_cand,
+    input  wire                      s_link_veto_clear
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam CHANNELS = `EB_CHANNELS_PER_SLICE;
@@ -96,63 +105,103 @@ module eb_decide #(
     end
   end
 
-  // stage 1: range comparisons
+  // stage 1 registers
   reg valid_1_reg;
   reg [PHASE_W-1:0] channel_1_reg;
-  reg above_high_1_reg;
-  reg above_mid_1_reg;
+  reg candidate_1_reg;
+  reg veto_clear_1_reg;
   reg peak_1_reg;
   reg mid_1_reg;
   reg sat_now_1_reg;
-  reg sat_next_1_reg;
   reg sat_pulse_1_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      valid_1_reg <= 1'b0;
-      channel_1_reg <= {PHASE_W{1'b0}};
-      above_high_1_reg <= 1'b0;
-      above_mid_1_reg <= 1'b0;
-      peak_1_reg <= 1'b0;
-      mid_1_reg <= 1'b0;
-      sat_now_1_reg <= 1'b0;
-      sat_next_1_reg <= 1'b0;
-      sat_pulse_1_reg <= 1'b0;
-    end else begin
-      valid_1_reg <= tag_valid;
-      channel_1_reg <= channel;
-      above_high_1_reg <= peak_y >= range_threshold[HIGH_LSB+:Y_W];
-      above_mid_1_reg <= peak_y >= range_threshold[MID_LSB+:Y_W];
-      peak_1_reg <= peak;
-      mid_1_reg <= peak_mid;
-      sat_now_1_reg <= sat_now;
-      sat_next_1_reg <= sat_next;
-      sat_pulse_1_reg <= sat_pulse;
-    end
-  end
+  // The table is read a cycle ahead of the veto, so channel 0 of crossing B
+  // reads the shadow copy in the cycle that loads it.
+  wire [TABLE_W-1:0] table_in_force = commit_globals ? decision_table : table_active_reg;
 
-  // stage 2: table and final veto
+  wire above_high = peak_y >= range_threshold[HIGH_LSB+:Y_W];
+  wire above_mid = peak_y >= range_threshold[MID_LSB+:Y_W];
   reg [`EB_RANGE_W-1:0] range;
 
   always @(*) begin
-    if (sat_pulse_1_reg) begin
+    if (sat_pulse) begin
       range = `EB_RANGE_SAT;
-    end else if (above_high_1_reg) begin
+    end else if (above_high) begin
       range = `EB_RANGE_HIGH;
-    end else if (above_mid_1_reg) begin
+    end else if (above_mid) begin
       range = `EB_RANGE_MID;
     end else begin
       range = `EB_RANGE_LOW;
     end
   end
 
-  wire [4:0] table_index = {range, peak_1_reg, sat_now_1_reg, sat_next_1_reg};
-  wire candidate = table_active_reg[table_index] && !mid_1_reg;
+  wire [4:0] table_index = {range, peak, sat_now, sat_next};
+  wire candidate_next = table_in_force[table_index] && !peak_mid;
 
+  // veto counters, one per channel
   reg [VETO_W-1:0] count_reg[0:CHANNELS-1];
+  wire [VETO_W-1:0] count_next;
+  wire count_written;
+
+  // The counter of a channel was last written a crossing ago, so its zero
+  // test is read here, a cycle early. After a first BCR in a phase-0 cycle
+  // channel 0 is decided twice in a row, and the early read then takes the
+  // value being written.
+  wire [VETO_W-1:0] count_ahead = count_reg[channel];
+  wire forward = count_written && (channel_1_reg == channel);
+  wire veto_clear_next = forward ? (count_next == {VETO_W{1'b0}}) : (count_ahead == {VETO_W{1'b0}});
+
+  // stage 1: candidate and veto zero test
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_1_reg <= 1'b0;
+      channel_1_reg <= {PHASE_W{1'b0}};
+      candidate_1_reg <= 1'b0;
+      veto_clear_1_reg <= 1'b1;
+      peak_1_reg <= 1'b0;
+      mid_1_reg <= 1'b0;
+      sat_now_1_reg <= 1'b0;
+      sat_pulse_1_reg <= 1'b0;
+    end else begin
+      valid_1_reg <= tag_valid;
+      channel_1_reg <= channel;
+      candidate_1_reg <= candidate_next;
+      veto_clear_1_reg <= veto_clear_next;
+      peak_1_reg <= peak;
+      mid_1_reg <= peak_mid;
+      sat_now_1_reg <= sat_now;
+      sat_pulse_1_reg <= sat_pulse;
+    end
+  end
+
+  // stage 2: final veto
+  wire candidate;
+
+  generate
+    if (SLICE % 2 == 1) begin : g_partner
+      reg oversampled_1_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) oversampled_1_reg <= 1'b0;
+        else oversampled_1_reg <= tag_76[`EB_TAG_OVERSAMPLED];
+      end
+
+      // In an oversampled crossing the partner takes the primary's candidate
+      // that its primary's veto passes, through its own mask and counter.
+      assign candidate = oversampled_1_reg ? (s_link_cand && s_link_veto_clear && !mid_1_reg) :
+          candidate_1_reg;
+    end else begin : g_primary
+      assign candidate = candidate_1_reg;
+    end
+  endgenerate
+
   wire [VETO_W-1:0] count = count_reg[channel_1_reg];
-  wire count_zero = count == {VETO_W{1'b0}};
+  wire count_zero = veto_clear_1_reg;
   wire identified = valid_1_reg && candidate && count_zero;
+
+  assign count_written = valid_1_reg;
+  assign count_next = identified ? veto_active_reg : (count_zero ? {VETO_W{1'b0}} : count - 1'b1);
 
   // Only tags made after reset move the counters, so a crossing before
   // reset never vetoes one after it.
@@ -161,12 +210,8 @@ module eb_decide #(
       for (i = 0; i < CHANNELS; i = i + 1) begin
         count_reg[i] <= {VETO_W{1'b0}};
       end
-    end else if (valid_1_reg) begin
-      if (identified) begin
-        count_reg[channel_1_reg] <= veto_active_reg;
-      end else if (!count_zero) begin
-        count_reg[channel_1_reg] <= count - 1'b1;
-      end
+    end else if (count_written) begin
+      count_reg[channel_1_reg] <= count_next;
     end
   end
 
@@ -202,5 +247,7 @@ module eb_decide #(
   assign dec_satpulse = dec_satpulse_reg;
   assign dec_mid = dec_mid_reg;
   assign cfg_rdata = cfg_rdata_reg;
+  assign m_link_cand = candidate_1_reg;
+  assign m_link_veto_clear = veto_clear_1_reg;
 
 endmodule

@@ -6,6 +6,7 @@
 // pick a cycle ahead so that the wide set mux has a cycle of its own. The
 // bunch-position correction joins the adder tree as corr * 2^drop, so y[n] is
 // clip(s[n] - corr), and the uncorrected s[n] leaves beside it for learning.
+// The set and the correction bit of y[n] leave with it.
 `include "eb_defs.vh"
 
 module eb_fir #(
@@ -23,6 +24,7 @@ module eb_fir #(
     input  wire                      ped_mask,
     input  wire                      ped_played,
     input  wire [    `EB_CORR_W-1:0] corr,
+    input  wire                      corr_applied,
     input  wire                      cfg_write,
     input  wire                      cfg_read,
     input  wire                      cfg_set_write,
@@ -38,6 +40,8 @@ module eb_fir #(
     output wire                      fir_m5,
     output wire [    `EB_CORR_W-1:0] fir_s,
     output wire                      fir_t5,
+    output wire [     `EB_SET_W-1:0] fir_set,
+    output wire                      fir_corrected,
     output wire                      setup_changed,
     output wire [   `EB_PHASE_W-1:0] setup_channel
 );
@@ -77,6 +81,9 @@ module eb_fir #(
 
   // cycles from the tap products to the output register
   localparam SIDE_DELAY = 5;
+
+  // cycles from the correction input to the output register
+  localparam CORR_DELAY = 4;
 
   // drop of a y in the cycle its correction arrives
   localparam CORR_DROP_STAGE = 1;
@@ -182,14 +189,17 @@ module eb_fir #(
   wire [ENTRY_W-1:0] next_entry = {next_index, tag_53[`EB_TAG_SET]};
 
   reg [COEFS_W-1:0] preselect_coef_reg;
+  reg [SET_W-1:0] preselect_set_reg;
   reg [SETS-1:0] set_differs_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       preselect_coef_reg <= SET_DEFAULT;
+      preselect_set_reg  <= {SET_W{1'b0}};
       set_differs_reg    <= {SETS{1'b0}};
     end else begin
       preselect_coef_reg <= next_commit ? shadow_coef_reg[next_entry] : active_coef_reg[next_entry];
+      preselect_set_reg <= tag_53[`EB_TAG_SET];
       for (k = 0; k < SETS; k = k + 1) begin
         set_differs_reg[k] <= shadow_coef_reg[{next_index, k[SET_W-1:0]}] !=
             active_coef_reg[{next_index, k[SET_W-1:0]}];
@@ -222,6 +232,7 @@ module eb_fir #(
   reg [DROP_W-1:0] drop_pipe_reg[0:SIDE_DELAY-1];
   reg m5_pipe_reg[0:SIDE_DELAY-1];
   reg t5_pipe_reg[0:SIDE_DELAY-1];
+  reg [SET_W-1:0] set_pipe_reg[0:SIDE_DELAY-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -232,6 +243,7 @@ module eb_fir #(
       drop_pipe_reg[0] <= {DROP_W{1'b0}};
       m5_pipe_reg[0]   <= 1'b0;
       t5_pipe_reg[0]   <= 1'b0;
+      set_pipe_reg[0]  <= {SET_W{1'b0}};
     end else begin
       tap_d_reg[0] <= ped_d;
       for (i = 1; i < TAPS; i = i + 1) tap_d_reg[i] <= history_d_now[(i-1)*D_W+:D_W];
@@ -240,6 +252,7 @@ module eb_fir #(
       drop_pipe_reg[0] <= commit ? shadow_drop_reg[index] : active_drop_reg[index];
       m5_pipe_reg[0]   <= ped_mask || (|history_mask_now);
       t5_pipe_reg[0]   <= taint || (|history_taint_now);
+      set_pipe_reg[0]  <= preselect_set_reg;
     end
   end
 
@@ -250,12 +263,14 @@ module eb_fir #(
         drop_pipe_reg[i] <= {DROP_W{1'b0}};
         m5_pipe_reg[i]   <= 1'b0;
         t5_pipe_reg[i]   <= 1'b0;
+        set_pipe_reg[i]  <= {SET_W{1'b0}};
       end
     end else begin
       for (i = 1; i < SIDE_DELAY; i = i + 1) begin
         drop_pipe_reg[i] <= drop_pipe_reg[i-1];
         m5_pipe_reg[i]   <= m5_pipe_reg[i-1];
         t5_pipe_reg[i]   <= t5_pipe_reg[i-1];
+        set_pipe_reg[i]  <= set_pipe_reg[i-1];
       end
     end
   end
@@ -295,6 +310,14 @@ module eb_fir #(
       );
     end
   endgenerate
+
+  // correction bit, to the output register
+  reg [CORR_DELAY-1:0] applied_pipe_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) applied_pipe_reg <= {CORR_DELAY{1'b0}};
+    else applied_pipe_reg <= {applied_pipe_reg[CORR_DELAY-2:0], corr_applied};
+  end
 
   // correction scaled by the drop of its y, beside the second multiply stage
   reg signed  [CORR_SHIFT_W-1:0] corr_shift_reg;
@@ -368,6 +391,7 @@ module eb_fir #(
   reg fir_m5_reg;
   reg [CORR_W-1:0] fir_s_reg;
   reg fir_t5_reg;
+  reg [SET_W-1:0] fir_set_reg;
 
   wire [DROP_W-1:0] output_drop = drop_pipe_reg[SIDE_DELAY-1];
   wire signed [CSUM_W-1:0] corrected_shifted = corrected_total_reg >>> output_drop;
@@ -382,10 +406,11 @@ module eb_fir #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fir_y_reg  <= {Y_W{1'b0}};
-      fir_m5_reg <= 1'b0;
-      fir_s_reg  <= {CORR_W{1'b0}};
-      fir_t5_reg <= 1'b0;
+      fir_y_reg   <= {Y_W{1'b0}};
+      fir_m5_reg  <= 1'b0;
+      fir_s_reg   <= {CORR_W{1'b0}};
+      fir_t5_reg  <= 1'b0;
+      fir_set_reg <= {SET_W{1'b0}};
     end else begin
       if (negative) fir_y_reg <= {Y_W{1'b0}};
       else if (overflow) fir_y_reg <= {Y_W{1'b1}};
@@ -395,15 +420,18 @@ module eb_fir #(
       else if (s_below) fir_s_reg <= `EB_CORR_MIN;
       else fir_s_reg <= total_shifted[CORR_W-1:0];
 
-      fir_m5_reg <= m5_pipe_reg[SIDE_DELAY-1];
-      fir_t5_reg <= t5_pipe_reg[SIDE_DELAY-1];
+      fir_m5_reg  <= m5_pipe_reg[SIDE_DELAY-1];
+      fir_t5_reg  <= t5_pipe_reg[SIDE_DELAY-1];
+      fir_set_reg <= set_pipe_reg[SIDE_DELAY-1];
     end
   end
 
-  assign fir_y  = fir_y_reg;
+  assign fir_y = fir_y_reg;
   assign fir_m5 = fir_m5_reg;
-  assign fir_s  = fir_s_reg;
+  assign fir_s = fir_s_reg;
   assign fir_t5 = fir_t5_reg;
+  assign fir_set = fir_set_reg;
+  assign fir_corrected = applied_pipe_reg[CORR_DELAY-1];
 
   // configuration read, shadow values
   reg [31:0] cfg_rdata_reg;

@@ -72,7 +72,18 @@ module eb_slice #(
     output wire                        gate_changed,
     output wire                        install_changed,
     output wire                        table_ack,
-    output wire [      `EB_CORR_W-1:0] table_rdata
+    output wire [      `EB_CORR_W-1:0] table_rdata,
+    // pair link, from the primary of slice 2p to its partner 2p+1
+    output wire [         `EB_Y_W-1:0] m_link_y,
+    output wire                        m_link_corrected,
+    output wire                        m_link_satpulse,
+    output wire                        m_link_cand,
+    output wire                        m_link_veto_clear,
+    input  wire [         `EB_Y_W-1:0] s_link_y,
+    input  wire                        s_link_corrected,
+    input  wire                        s_link_satpulse,
+    input  wire                        s_link_cand,
+    input  wire                        s_link_veto_clear
 );
 
   // unit read data
@@ -109,12 +120,15 @@ module eb_slice #(
 
   // offset 56
   wire [`EB_CORR_W-1:0] corr;
+  wire corr_applied;
 
   // offset 60
   wire [`EB_Y_W-1:0] fir_y;
   wire fir_m5;
   wire [`EB_CORR_W-1:0] fir_s;
   wire fir_t5;
+  wire [`EB_SET_W-1:0] fir_set;
+  wire fir_corrected;
 
   // offset 76
   wire peak;
@@ -214,6 +228,7 @@ module eb_slice #(
       .ped_mask     (ped_mask),
       .ped_played   (pb_played),
       .corr         (corr),
+      .corr_applied (corr_applied),
       .cfg_write    (cfg_write),
       .cfg_read     (cfg_read),
       .cfg_set_write(cfg_set_write),
@@ -226,6 +241,8 @@ module eb_slice #(
       .fir_m5       (fir_m5),
       .fir_s        (fir_s),
       .fir_t5       (fir_t5),
+      .fir_set      (fir_set),
+      .fir_corrected(fir_corrected),
       .setup_changed(fir_setup_changed),
       .setup_channel(fir_setup_channel)
   );
@@ -269,6 +286,7 @@ module eb_slice #(
       .cfg_wstrb          (cfg_wstrb),
       .cfg_rdata          (bunch_rdata),
       .corr               (corr),
+      .corr_applied       (corr_applied),
       .learn_strobe       (learn_strobe),
       .learn_s            (learn_s),
       .learn_taint        (learn_taint),
@@ -322,28 +340,32 @@ module eb_slice #(
   eb_decide #(
       .SLICE(SLICE)
   ) u_decide (
-      .clk           (clk),
-      .rst_n         (rst_n[`EB_RESET_DECIDE]),
-      .cfg_write     (cfg_write),
-      .cfg_read      (cfg_read),
-      .cfg_addr      (cfg_addr),
-      .cfg_wdata     (cfg_wdata),
-      .cfg_wstrb     (cfg_wstrb),
-      .cfg_rdata     (decide_rdata),
-      .tag_76        (tag_76),
-      .peak          (peak),
-      .peak_mid      (peak_mid),
-      .peak_y        (peak_y),
-      .sat_now       (sat_now),
-      .sat_next      (sat_next),
-      .sat_pulse     (sat_pulse),
-      .decision_table(decision_table),
-      .veto          (veto),
-      .dec_id        (dec_id),
-      .dec_peak      (dec_peak),
-      .dec_sat       (dec_sat),
-      .dec_satpulse  (dec_satpulse),
-      .dec_mid       (dec_mid)
+      .clk              (clk),
+      .rst_n            (rst_n[`EB_RESET_DECIDE]),
+      .cfg_write        (cfg_write),
+      .cfg_read         (cfg_read),
+      .cfg_addr         (cfg_addr),
+      .cfg_wdata        (cfg_wdata),
+      .cfg_wstrb        (cfg_wstrb),
+      .cfg_rdata        (decide_rdata),
+      .tag_76           (tag_76),
+      .peak             (peak),
+      .peak_mid         (peak_mid),
+      .peak_y           (peak_y),
+      .sat_now          (sat_now),
+      .sat_next         (sat_next),
+      .sat_pulse        (sat_pulse),
+      .decision_table   (decision_table),
+      .veto             (veto),
+      .dec_id           (dec_id),
+      .dec_peak         (dec_peak),
+      .dec_sat          (dec_sat),
+      .dec_satpulse     (dec_satpulse),
+      .dec_mid          (dec_mid),
+      .m_link_cand      (m_link_cand),
+      .m_link_veto_clear(m_link_veto_clear),
+      .s_link_cand      (s_link_cand),
+      .s_link_veto_clear(s_link_veto_clear)
   );
 
   eb_cal #(
@@ -409,5 +431,10 @@ module eb_slice #(
   end
 
   assign cfg_rdata = cfg_rdata_reg;
+
+  // pair link, every signal from a register of its unit
+  assign m_link_y = fir_y;
+  assign m_link_corrected = fir_corrected;
+  assign m_link_satpulse = sat_pulse;
 
 endmodule

@@ -379,9 +379,49 @@ module eb_top #(
     table_wmask_reg <= table_wmask;
   end
 
+  // pair links, one per pair of slices
+  wire [NUM_SLICES/2*`EB_Y_W-1:0] link_y;
+  wire [NUM_SLICES/2-1:0] link_corrected;
+  wire [NUM_SLICES/2-1:0] link_satpulse;
+  wire [NUM_SLICES/2-1:0] link_cand;
+  wire [NUM_SLICES/2-1:0] link_veto_clear;
+
   genvar s;
   generate
     for (s = 0; s < NUM_SLICES; s = s + 1) begin : gen_slice
+      // the link outputs of an odd slice are left open
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`EB_Y_W-1:0] m_link_y;
+      wire m_link_corrected;
+      wire m_link_satpulse;
+      wire m_link_cand;
+      wire m_link_veto_clear;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [`EB_Y_W-1:0] s_link_y;
+      wire s_link_corrected;
+      wire s_link_satpulse;
+      wire s_link_cand;
+      wire s_link_veto_clear;
+
+      if (s % 2 == 0) begin : g_primary
+        assign link_y[s/2*`EB_Y_W+:`EB_Y_W] = m_link_y;
+        assign link_corrected[s/2] = m_link_corrected;
+        assign link_satpulse[s/2] = m_link_satpulse;
+        assign link_cand[s/2] = m_link_cand;
+        assign link_veto_clear[s/2] = m_link_veto_clear;
+        assign s_link_y = {`EB_Y_W{1'b0}};
+        assign s_link_corrected = 1'b0;
+        assign s_link_satpulse = 1'b0;
+        assign s_link_cand = 1'b0;
+        assign s_link_veto_clear = 1'b0;
+      end else begin : g_partner
+        assign s_link_y = link_y[s/2*`EB_Y_W+:`EB_Y_W];
+        assign s_link_corrected = link_corrected[s/2];
+        assign s_link_satpulse = link_satpulse[s/2];
+        assign s_link_cand = link_cand[s/2];
+        assign s_link_veto_clear = link_veto_clear[s/2];
+      end
+
       eb_slice #(
           .SLICE(s)
       ) u_slice (
@@ -452,7 +492,17 @@ module eb_top #(
           .tower_et         (tower_et[s*`EB_ET_W+:`EB_ET_W]),
           .lane_locked      (lane_locked[s]),
           .lane_error       (lane_error[s]),
-          .channel_error    (channel_error[s])
+          .channel_error    (channel_error[s]),
+          .m_link_y         (m_link_y),
+          .m_link_corrected (m_link_corrected),
+          .m_link_satpulse  (m_link_satpulse),
+          .m_link_cand      (m_link_cand),
+          .m_link_veto_clear(m_link_veto_clear),
+          .s_link_y         (s_link_y),
+          .s_link_corrected (s_link_corrected),
+          .s_link_satpulse  (s_link_satpulse),
+          .s_link_cand      (s_link_cand),
+          .s_link_veto_clear(s_link_veto_clear)
       );
     end
   endgenerate

@@ -275,12 +275,12 @@ bind eb_sat eb_sat_cover u_sat_cover (
 bind eb_decide eb_decide_cover u_decide_cover (
     .clk        (clk),
     .unit_rst_n (rst_n),
-    .valid      (valid_1_reg),
+    .valid      (tag_valid),
     .table_index(table_index),
-    .table_hit  (table_active_reg[table_index]),
-    .mid        (mid_1_reg),
-    .candidate  (candidate),
-    .count_zero (count_zero)
+    .table_hit  (table_in_force[table_index]),
+    .mid        (peak_mid),
+    .candidate  (candidate_next),
+    .count_zero (veto_clear_next)
 );
 
 bind eb_cal eb_cal_cover u_cal_cover (
