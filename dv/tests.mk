@@ -39,6 +39,7 @@ $(FIR_CORR_EXPECTED): dv/scripts/fir_vectors.py $(FIR_CORR_STIMULUS) FORCE
 # slice units
 $(call unit_test, ped, eb_ped_tb, +incdir+rtl dv/unit/ped/eb_ped_tb.f)
 $(call unit_test, satdecide, eb_satdecide_tb, dv/unit/satdecide/eb_satdecide_tb.f)
+$(call unit_test, pair_decide, eb_pair_decide_tb, dv/unit/satdecide/eb_pair_decide_tb.f)
 $(call unit_test, fir, eb_fir_tb, +incdir+rtl dv/unit/fir/eb_fir_tb.f, +fir_stimulus=$(FIR_STIMULUS) +fir_expected=$(FIR_EXPECTED) +fir_corr_stimulus=$(FIR_CORR_STIMULUS) +fir_corr_expected=$(FIR_CORR_EXPECTED), $(FIR_EXPECTED) $(FIR_CORR_EXPECTED))
 $(call unit_test, regs, eb_regs_tb, +incdir+rtl dv/unit/regs/eb_regs_tb.f)
 $(call sim_build, regs_small, eb_regs_tb, +incdir+rtl dv/unit/regs/eb_regs_tb.f, -GNUM_SLICES=4)

@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/eb_chan_cfg.v
+rtl/eb_decide.v
+dv/sva/eb_decide_checker.sv
+dv/unit/satdecide/eb_pair_decide_tb.sv
