@@ -79,9 +79,12 @@ module eb_slice #(
     output wire                        m_link_satpulse,
     output wire                        m_link_cand,
     output wire                        m_link_veto_clear,
+    // only an odd slice reads the link of its primary
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [         `EB_Y_W-1:0] s_link_y,
     input  wire                        s_link_corrected,
     input  wire                        s_link_satpulse,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                        s_link_cand,
     input  wire                        s_link_veto_clear
 );
@@ -127,7 +130,10 @@ module eb_slice #(
   wire fir_m5;
   wire [`EB_CORR_W-1:0] fir_s;
   wire fir_t5;
+  // the set of y[n] is used by the time estimate of odd slices only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`EB_SET_W-1:0] fir_set;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire fir_corrected;
 
   // offset 76
@@ -139,6 +145,8 @@ module eb_slice #(
   wire sat_pulse;
 
   // offset 78
+  wire [`EB_TIME_T_W-1:0] time_t;
+  wire time_ok;
   wire dec_id;
   wire dec_peak;
   wire dec_sat;
@@ -368,6 +376,33 @@ module eb_slice #(
       .s_link_veto_clear(s_link_veto_clear)
   );
 
+  // The time estimate of the partner channels shares the reset of eb_cal.
+  generate
+    if (SLICE % 2 == 1) begin : g_subtime
+      eb_subtime #(
+          .SLICE(SLICE)
+      ) u_subtime (
+          .clk           (clk),
+          .rst_n         (rst_n[`EB_RESET_CAL]),
+          .tag_60        (tag_60),
+          .tag_76        (tag_76),
+          .tag_78        (tag_78),
+          .fir_y         (fir_y),
+          .fir_set       (fir_set),
+          .fir_corrected (fir_corrected),
+          .link_y        (s_link_y),
+          .link_corrected(s_link_corrected),
+          .sat_pulse     (sat_pulse),
+          .link_satpulse (s_link_satpulse),
+          .time_t        (time_t),
+          .time_ok       (time_ok)
+      );
+    end else begin : g_no_subtime
+      assign time_t  = {`EB_TIME_T_W{1'b0}};
+      assign time_ok = 1'b0;
+    end
+  endgenerate
+
   eb_cal #(
       .SLICE(SLICE)
   ) u_cal (
@@ -387,6 +422,8 @@ module eb_slice #(
       .dec_sat     (dec_sat),
       .dec_satpulse(dec_satpulse),
       .dec_mid     (dec_mid),
+      .time_t      (time_t),
+      .time_ok     (time_ok),
       .result_word (result_word),
       .tower_et    (tower_et)
   );
