@@ -48,6 +48,8 @@ $(call sim_test, regs_small, regs_small)
 $(call unit_test, timing, eb_timing_tb, +incdir+rtl dv/unit/timing/eb_timing_tb.f)
 $(call unit_test, align, eb_align_tb, +incdir+rtl dv/unit/align/eb_align_tb.f)
 $(call unit_test, bunch_ped, eb_bunch_ped_tb, +incdir+rtl dv/unit/bunch_ped/eb_bunch_ped_tb.f)
+$(call sim_build, bunch_ped_odd, eb_bunch_ped_tb, +incdir+rtl dv/unit/bunch_ped/eb_bunch_ped_tb.f, -GSLICE=3)
+$(call sim_test, bunch_ped_odd, bunch_ped_odd)
 
 # chip-level units
 $(call unit_test, frame_large, eb_frame_tb, dv/unit/frame/eb_frame_tb.f)

@@ -129,7 +129,18 @@ module eb_bunch_ped_checker #(
   logic [CHANNELS-1:0] started_reg;
   logic [CHANNELS-1:0] cleared_reg;
 
-  wire [CHANNELS-1:0] clear_reason = renumber ? '1 : changed_reg;
+  // In an odd slice a change of the input mode clears every channel. The
+  // mode of the crossing before is taken at its phase 0.
+  logic mode_before_reg;
+  wire crossing_start = (tag_50[`EB_TAG_VALID] && tag_50[`EB_TAG_PHASE] == 4'd0) === 1'b1;
+  wire mode_changed = SLICE % 2 == 1 && tag_50[`EB_TAG_OVERSAMPLED] !== mode_before_reg;
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) mode_before_reg <= 1'b0;
+    else if (crossing_start) mode_before_reg <= tag_50[`EB_TAG_OVERSAMPLED];
+  end
+
+  wire [CHANNELS-1:0] clear_reason = (renumber || mode_changed) ? '1 : changed_reg;
   wire [CHANNELS-1:0] set_reason = started_reg | (commit ? armed_reg : '0);
 
   always_ff @(posedge clk) begin

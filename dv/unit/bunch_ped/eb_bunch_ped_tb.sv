@@ -4,9 +4,12 @@
 // Helper functions take int channel numbers and whole words.
 /* verilator lint_off UNUSEDSIGNAL */
 
-module eb_bunch_ped_tb;
+module eb_bunch_ped_tb #(
+    // an odd slice also takes a mode commit as a setup change
+    parameter int SLICE = 2
+);
 
-  localparam int SLICE = 2;
+  localparam bit PARTNER = SLICE % 2 == 1;
   localparam int OTHER_SLICE = 1;
   localparam int CHANNELS = 15;
   localparam int PHASES = 15;
@@ -78,6 +81,7 @@ module eb_bunch_ped_tb;
   logic [               3:0] cfg_wstrb;
   logic [              31:0] cfg_rdata;
   logic [    `EB_CORR_W-1:0] corr;
+  logic                      corr_applied;
   logic                      learn_strobe;
   logic [    `EB_CORR_W-1:0] learn_s;
   logic                      learn_taint;
@@ -125,6 +129,7 @@ module eb_bunch_ped_tb;
       .cfg_wstrb          (cfg_wstrb),
       .cfg_rdata          (cfg_rdata),
       .corr               (corr),
+      .corr_applied       (corr_applied),
       .learn_strobe       (learn_strobe),
       .learn_s            (learn_s),
       .learn_taint        (learn_taint),
@@ -151,6 +156,7 @@ module eb_bunch_ped_tb;
     int install_slice;
     int install_channel;
     bit learn_change;
+    bit mode_flip;
     bit learn_valid;
     int learn_slice;
     int learn_channel;
@@ -202,6 +208,7 @@ module eb_bunch_ped_tb;
   bit gen_orbit_start;
   bit gen_commit;
   bit gen_renumber;
+  bit gen_mode;
   int orbit_length;
   int cut_crossing;
   int cut_phase;
@@ -268,6 +275,8 @@ module eb_bunch_ped_tb;
   int install_reports;
   int learn_strobes;
   int switch_checks;
+  int mode_commits;
+  int cleared_by_mode;
 
   function automatic logic [`EB_TAG_W-1:0] make_tag(int phase, int crossing, int index,
                                                     bit orbit_start, bit commit, bit renumber);
@@ -296,6 +305,7 @@ module eb_bunch_ped_tb;
     plan.install_slice = 0;
     plan.install_channel = 0;
     plan.learn_change = 1'b0;
+    plan.mode_flip = 1'b0;
     plan.learn_valid = 1'b0;
     plan.learn_slice = 0;
     plan.learn_channel = 0;
@@ -357,6 +367,7 @@ module eb_bunch_ped_tb;
       gen_orbit_start = 1'b1;
       gen_commit = 1'b0;
       gen_renumber = 1'b0;
+      gen_mode = 1'b0;
       plan_of[0] = quiet_plan();
       install_now = '{valid: 1'b0, slice: 0, channel: 0};
       last_boundary_t0 = cycle;
@@ -370,6 +381,10 @@ module eb_bunch_ped_tb;
           orbit_length = next_plan.new_length;
           next_plan.renumber = 1'b1;
           next_plan.commit = 1'b1;
+        end
+        if (next_plan.mode_flip) begin
+          next_plan.commit = 1'b1;
+          gen_mode = !gen_mode;
         end
         gen_crossing = 0;
         gen_orbit_start = 1'b1;
@@ -402,6 +417,7 @@ module eb_bunch_ped_tb;
     install_of[gen_seq] = install_now;
     tag_history[cycle%HISTORY] =
         make_tag(gen_phase, gen_crossing, gen_index, gen_orbit_start, gen_commit, gen_renumber);
+    tag_history[cycle%HISTORY][`EB_TAG_OVERSAMPLED] = gen_mode;
     seq_history[cycle%HISTORY] = gen_seq;
   endtask
 
@@ -411,6 +427,11 @@ module eb_bunch_ped_tb;
     logic [14:0] cleared;
     plan = plan_of[seq];
     cleared = changed;
+    if (plan.mode_flip) mode_commits++;
+    if (plan.mode_flip && PARTNER) begin
+      if (installed != 0 || pending != 0) cleared_by_mode++;
+      cleared = '1;
+    end
     expect_gate[seq] = 1'b0;
     expect_install[seq] = 1'b0;
     if (plan.renumber) begin
@@ -691,6 +712,16 @@ module eb_bunch_ped_tb;
               expected
               ));
       end
+      if (bits_for.exists(
+              seq
+          ) && corr_applied !== (bits_for[seq].installed[channel] && bits_for[seq].apply[channel]))
+        error($sformatf(
+              "corr_applied %b of channel %0d crossing %0d, expected %b",
+              corr_applied,
+              channel,
+              crossing,
+              bits_for[seq].installed[channel] && bits_for[seq].apply[channel]
+              ));
       corr_checked++;
       if (expected != 0) corr_nonzero++;
       if (seq > 0 && bits_for.exists(
@@ -699,8 +730,8 @@ module eb_bunch_ped_tb;
               (bits_for[seq].installed[channel] != bits_for[seq-1].installed[channel] ||
                bits_for[seq].apply[channel] != bits_for[seq-1].apply[channel]))
         switch_checks++;
-    end else if (corr !== '0) begin
-      error($sformatf("corr %04h without a channel", corr));
+    end else if (corr !== '0 || corr_applied !== 1'b0) begin
+      error($sformatf("corr %04h, applied %b without a channel", corr, corr_applied));
     end
 
     // learning output
@@ -953,6 +984,7 @@ module eb_bunch_ped_tb;
         if ($urandom_range(0, 9) == 0) next_plan.ped_changed[c] = 1'b1;
         if ($urandom_range(0, 9) == 0) next_plan.fir_changed[c] = 1'b1;
       end
+      if ($urandom_range(0, 3) == 0) next_plan.mode_flip = 1'b1;
     end
     if (choice >= 90) begin
       cut_crossing = $urandom_range(8, orbit_length - 2);
@@ -1267,6 +1299,40 @@ module eb_bunch_ped_tb;
     wait_boundary_offset(OFF_BOUNDARY + 30);
     wait_boundary_offset(OFF_BOUNDARY + 30);
 
+    // A mode commit clears every channel of an odd slice and discards the
+    // gate and the install orbit that end there. An even slice keeps them.
+    for (int c = 0; c < CHANNELS; c++) queue_bunch_write(c, 1'b1, 1'b1);
+    wait_idle();
+    next_plan = quiet_plan();
+    next_plan.commit = 1'b1;
+    wait_boundary_offset(OFF_BOUNDARY + 30);
+    next_plan = quiet_plan();
+    next_plan.install = 1'b1;
+    next_plan.install_slice = SLICE;
+    next_plan.install_channel = 9;
+    next_plan.learn_change = 1'b1;
+    next_plan.learn_valid = 1'b1;
+    next_plan.learn_slice = SLICE;
+    next_plan.learn_channel = 4;
+    wait_boundary_offset(OFF_BOUNDARY + 30);
+    next_plan = quiet_plan();
+    next_plan.mode_flip = 1'b1;
+    wait_boundary_offset(OFF_BOUNDARY + 30);
+    if (installed !== (PARTNER ? 15'h0000 : 15'h7FFF))
+      error($sformatf("model: installed %04h after the mode commit", installed));
+    queue_bunch_reads();
+    wait_idle();
+    for (int c = 0; c < CHANNELS; c++) queue_bunch_write(c, 1'b1, 1'b1);
+    wait_idle();
+    next_plan = quiet_plan();
+    next_plan.mode_flip = 1'b1;
+    wait_boundary_offset(OFF_BOUNDARY + 30);
+    if (installed !== (PARTNER ? 15'h0000 : 15'h7FFF))
+      error($sformatf("model: installed %04h after the mode commit back", installed));
+    next_plan = quiet_plan();
+    next_plan.commit = 1'b1;
+    wait_boundary_offset(OFF_BOUNDARY + 30);
+
     // writes to one word from both sides in one crossing
     same_crossing_writes();
 
@@ -1304,7 +1370,8 @@ module eb_bunch_ped_tb;
     if (corr_nonzero < 1000 || table_reads_checked < 600 || table_writes_done < 600 ||
         cfg_reads_checked < 100 || installed_by_install < 3 || installed_by_command < 15 ||
         cleared_by_setup < 3 || cleared_by_renumber < 2 || gate_reports < 1 ||
-        install_reports < 1 || learn_strobes < 100 || switch_checks < 20)
+        install_reports < 1 || learn_strobes < 100 || switch_checks < 20 || mode_commits < 4 ||
+        (PARTNER && cleared_by_mode < 2))
       error("a case was not reached");
     $display("eb_bunch_ped_tb: %0d corrections checked, %0d nonzero, %0d in a write window",
              corr_checked, corr_nonzero, corr_either);
@@ -1314,6 +1381,8 @@ module eb_bunch_ped_tb;
              installed_by_install, installed_by_command, cleared_by_setup, cleared_by_renumber);
     $display("  %0d gate reports, %0d install reports, %0d learning strobes, %0d switch checks",
              gate_reports, install_reports, learn_strobes, switch_checks);
+    $display("  slice %0d: %0d mode commits, %0d cleared installed or pending bits", SLICE,
+             mode_commits, cleared_by_mode);
     if (errors != 0) $fatal(1, "FAIL eb_bunch_ped_tb: %0d errors", errors);
     $display("PASS eb_bunch_ped_tb");
     $finish;
