@@ -39,6 +39,7 @@ module eb_fir_tb;
   logic                      ped_mask;
   logic                      ped_played;
   logic [    `EB_CORR_W-1:0] corr;
+  logic                      corr_applied;
   logic                      cfg_write;
   logic                      cfg_read;
   logic                      cfg_set_write;
@@ -51,6 +52,8 @@ module eb_fir_tb;
   logic                      fir_m5;
   logic [    `EB_CORR_W-1:0] fir_s;
   logic                      fir_t5;
+  logic [     `EB_SET_W-1:0] fir_set;
+  logic                      fir_corrected;
   logic                      setup_changed;
   logic [   `EB_PHASE_W-1:0] setup_channel;
 
@@ -66,6 +69,7 @@ module eb_fir_tb;
       .ped_mask     (ped_mask),
       .ped_played   (ped_played),
       .corr         (corr),
+      .corr_applied (corr_applied),
       .cfg_write    (cfg_write),
       .cfg_read     (cfg_read),
       .cfg_set_write(cfg_set_write),
@@ -78,6 +82,8 @@ module eb_fir_tb;
       .fir_m5       (fir_m5),
       .fir_s        (fir_s),
       .fir_t5       (fir_t5),
+      .fir_set      (fir_set),
+      .fir_corrected(fir_corrected),
       .setup_changed(setup_changed),
       .setup_channel(setup_channel)
   );
@@ -113,6 +119,11 @@ module eb_fir_tb;
   bit expect_t5[int];
   string expect_what[int];
   int corr_at[int];
+  bit applied_at[int];
+  int expect_set[int];
+  bit expect_corrected[int];
+  int set_checked[SETS];
+  int corrected_checked;
   int setup_at[int];
   bit read_pending;
   logic [31:0] read_expect;
@@ -383,6 +394,24 @@ module eb_fir_tb;
               expect_t5[cycle]
           );
       end
+      if (fir_corrected !== expect_corrected[cycle] ||
+          (expect_set[cycle] >= 0 && fir_set !== 2'(expect_set[cycle]))) begin
+        errors++;
+        if (errors <= 20)
+          $display(
+              "ERROR cycle %0d %s: set %0d corrected %0b, expected set %0d corrected %0b",
+              cycle,
+              expect_what[cycle],
+              fir_set,
+              fir_corrected,
+              expect_set[cycle],
+              expect_corrected[cycle]
+          );
+      end
+      if (expect_set[cycle] >= 0) set_checked[expect_set[cycle]]++;
+      if (expect_corrected[cycle]) corrected_checked++;
+      expect_set.delete(cycle);
+      expect_corrected.delete(cycle);
       expect_y.delete(cycle);
       expect_m5.delete(cycle);
       expect_s.delete(cycle);
@@ -417,6 +446,10 @@ module eb_fir_tb;
       corr = 13'(corr_at[cycle]);
       corr_at.delete(cycle);
     end else corr = 13'($urandom());
+    if (applied_at.exists(cycle)) begin
+      corr_applied = applied_at[cycle];
+      applied_at.delete(cycle);
+    end else corr_applied = 1'($urandom());
     if (read_pending) begin
       reads_checked++;
       if (cfg_rdata !== read_expect) begin
@@ -646,6 +679,9 @@ module eb_fir_tb;
     staged_mask = mask;
     staged_played = played;
     corr_at[cycle+LEAD+2] = correction;
+    applied_at[cycle+LEAD+2] = 1'($urandom());
+    expect_corrected[due] = applied_at[cycle+LEAD+2];
+    expect_set[due] = (x >= 2) ? set_store[c][x-2] : -1;
     model_output(c, x, correction, y, m5, s_out, t5);
     expect_y[due] = y;
     expect_m5[due] = m5;
@@ -1095,6 +1131,17 @@ module eb_fir_tb;
         "eb_fir_tb: outputs by set %0d %0d %0d %0d, %0d set writes, %0d set reads, %0d set-only commits, %0d mixed outputs on a new set",
         set_outputs[0], set_outputs[1], set_outputs[2], set_outputs[3], set_writes,
         set_reads_checked, commits_set_only, mixed_set_outputs);
+    $display("eb_fir_tb: fir_set checked by set %0d %0d %0d %0d, fir_corrected set %0d times",
+             set_checked[0], set_checked[1], set_checked[2], set_checked[3], corrected_checked);
+    for (int k = 0; k < SETS; k++)
+    if (set_checked[k] == 0) begin
+      errors++;
+      $display("ERROR fir_set %0d never checked", k);
+    end
+    if (corrected_checked == 0) begin
+      errors++;
+      $display("ERROR fir_corrected never expected set");
+    end
     if (errors != 0) $fatal(1, "FAIL eb_fir_tb: %0d errors", errors);
     $display("PASS eb_fir_tb");
     $finish;
