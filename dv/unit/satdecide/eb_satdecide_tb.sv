@@ -78,6 +78,8 @@ module eb_satdecide_tb;
   logic dec_sat;
   logic dec_satpulse;
   logic dec_mid;
+  logic link_cand;
+  logic link_veto_clear;
   logic [15:0] result_word;
   logic [9:0] tower_et;
 
@@ -125,28 +127,32 @@ module eb_satdecide_tb;
   eb_decide #(
       .SLICE(SLICE)
   ) u_decide (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg_write     (cfg_write),
-      .cfg_read      (cfg_read),
-      .cfg_addr      (cfg_addr),
-      .cfg_wdata     (cfg_wdata),
-      .cfg_wstrb     (cfg_wstrb),
-      .cfg_rdata     (rdata[UNIT_DECIDE]),
-      .tag_76        (tag_76),
-      .peak          (peak),
-      .peak_mid      (peak_mid),
-      .peak_y        (peak_y),
-      .sat_now       (sat_now),
-      .sat_next      (sat_next),
-      .sat_pulse     (sat_pulse),
-      .decision_table(decision_table),
-      .veto          (veto),
-      .dec_id        (dec_id),
-      .dec_peak      (dec_peak),
-      .dec_sat       (dec_sat),
-      .dec_satpulse  (dec_satpulse),
-      .dec_mid       (dec_mid)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_write        (cfg_write),
+      .cfg_read         (cfg_read),
+      .cfg_addr         (cfg_addr),
+      .cfg_wdata        (cfg_wdata),
+      .cfg_wstrb        (cfg_wstrb),
+      .cfg_rdata        (rdata[UNIT_DECIDE]),
+      .tag_76           (tag_76),
+      .peak             (peak),
+      .peak_mid         (peak_mid),
+      .peak_y           (peak_y),
+      .sat_now          (sat_now),
+      .sat_next         (sat_next),
+      .sat_pulse        (sat_pulse),
+      .decision_table   (decision_table),
+      .veto             (veto),
+      .dec_id           (dec_id),
+      .dec_peak         (dec_peak),
+      .dec_sat          (dec_sat),
+      .dec_satpulse     (dec_satpulse),
+      .dec_mid          (dec_mid),
+      .m_link_cand      (link_cand),
+      .m_link_veto_clear(link_veto_clear),
+      .s_link_cand      (1'b0),
+      .s_link_veto_clear(1'b0)
   );
 
   eb_cal #(
@@ -168,6 +174,8 @@ module eb_satdecide_tb;
       .dec_sat     (dec_sat),
       .dec_satpulse(dec_satpulse),
       .dec_mid     (dec_mid),
+      .time_t      (5'd0),
+      .time_ok     (1'b0),
       .result_word (result_word),
       .tower_et    (tower_et)
   );
@@ -243,6 +251,8 @@ module eb_satdecide_tb;
   bit exp_sat[CHANNELS][MAX_CROSSINGS + 8];
   bit exp_satpulse[CHANNELS][MAX_CROSSINGS];
   bit exp_id[CHANNELS][MAX_CROSSINGS];
+  bit exp_cand[CHANNELS][MAX_CROSSINGS];
+  bit exp_clear[CHANNELS][MAX_CROSSINGS];
   int exp_result[CHANNELS][MAX_CROSSINGS];
   int exp_tower[CHANNELS][MAX_CROSSINGS];
 
@@ -827,6 +837,8 @@ module eb_satdecide_tb;
           last_id = -100;
         end
         id = candidate && final_count == 0;
+        exp_cand[c][n] = candidate;
+        exp_clear[c][n] = final_count == 0;
         if (candidate && final_count != 0) begin
           cov_veto_block[last_veto]++;
           if (last_id == n - 1) cov_adjacent_vetoed++;
@@ -1013,6 +1025,26 @@ module eb_satdecide_tb;
                exp_sat[c][crossing],
                exp_sat[c][crossing+1],
                exp_satpulse[c][crossing]
+               ));
+      end
+    end
+
+    // pair link at offset 77
+    if (cycle >= OFF_DECIDE - 1) begin
+      crossing = (cycle - OFF_DECIDE + 1) / PHASES;
+      c = (cycle - OFF_DECIDE + 1) % PHASES;
+      if (crossing < crossings) begin
+        checks++;
+        if (link_cand !== exp_cand[c][crossing] || link_veto_clear !== exp_clear[c][crossing])
+          fail($sformatf(
+               "run %0d crossing %0d channel %0d: link cand %b veto clear %b, expected %b %b",
+               run,
+               crossing,
+               c,
+               link_cand,
+               link_veto_clear,
+               exp_cand[c][crossing],
+               exp_clear[c][crossing]
                ));
       end
     end
