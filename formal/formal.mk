@@ -8,6 +8,8 @@ FORMAL_TIMEOUT ?= 600
 FORMAL_CHECKS := \
   eb_decide.prove \
   eb_decide.cover \
+  eb_decide_pair.prove \
+  eb_decide_pair.cover \
   eb_accept_queue.bounds \
   eb_accept_queue.order_no_reuse \
   eb_accept_queue.ecr_wrap \
@@ -24,6 +26,7 @@ FORMAL_CHECKS := \
 
 formal.eb_accept_queue.ecr_wrap.depth := 280
 formal.eb_decide.cover.depth := 24
+formal.eb_decide_pair.cover.depth := 24
 formal.eb_accept_queue.cover.depth := 24
 formal.eb_frame.cover.depth := 80
 formal.eb_readout_front.cover.depth := 30
