@@ -121,22 +121,31 @@ module eb_decide #(
 
   wire above_high = peak_y >= range_threshold[HIGH_LSB+:Y_W];
   wire above_mid = peak_y >= range_threshold[MID_LSB+:Y_W];
-  reg [`EB_RANGE_W-1:0] range;
+
+  // The table is read for all four ranges beside the threshold compares, so
+  // that only a three-way pick follows them. With the range code in the
+  // index the lookup sat behind the compares, and the stage met the clock by
+  // 0.4 ps in synthesis of the unit.
+  wire [2:0] flags = {peak, sat_now, sat_next};
+  wire candidate_low = table_in_force[{`EB_RANGE_LOW, flags}];
+  wire candidate_mid = table_in_force[{`EB_RANGE_MID, flags}];
+  wire candidate_high = table_in_force[{`EB_RANGE_HIGH, flags}];
+  wire candidate_sat = table_in_force[{`EB_RANGE_SAT, flags}];
+  reg candidate_range;
 
   always @(*) begin
     if (sat_pulse) begin
-      range = `EB_RANGE_SAT;
+      candidate_range = candidate_sat;
     end else if (above_high) begin
-      range = `EB_RANGE_HIGH;
+      candidate_range = candidate_high;
     end else if (above_mid) begin
-      range = `EB_RANGE_MID;
+      candidate_range = candidate_mid;
     end else begin
-      range = `EB_RANGE_LOW;
+      candidate_range = candidate_low;
     end
   end
 
-  wire [4:0] table_index = {range, peak, sat_now, sat_next};
-  wire candidate_next = table_in_force[table_index] && !peak_mid;
+  wire candidate_next = candidate_range && !peak_mid;
 
   // veto counters, one per channel
   reg [VETO_W-1:0] count_reg[0:CHANNELS-1];

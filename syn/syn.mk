@@ -30,7 +30,7 @@ CELL_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
 
 # A run is a build of the block (large, small) or one module of the file list
 # at its default parameters, unless unit_params names others.
-run_top = $(if $(build_params.$(1)),$(TOP),$(1))
+run_top = $(or $(run_module.$(1)),$(if $(build_params.$(1)),$(TOP),$(1)))
 run_params = $(or $(build_params.$(1)),$(unit_params.$(1)))
 
 SYNTH_RUNS := $(if $(TOP_PRESENT),$(BUILDS),$(RTL_MODULES))
@@ -40,8 +40,13 @@ SYNTH_UNIT_RUNS := $(filter-out $(TOP),$(RTL_MODULES))
 # the block one by one, the chip-level ones at the size of the small build.
 CHIP_UNITS := eb_sum eb_frame eb_readout eb_regs eb_bunch_learn
 $(foreach unit,$(CHIP_UNITS),$(eval unit_params.$(unit) := $(build_params.small)))
+# An odd slice holds eb_subtime and the partner paths, which the default
+# parameters (an even slice) leave out, so it is laid out as a run of its own.
+run_module.eb_slice_odd := eb_slice
+unit_params.eb_slice_odd := SLICE=1
 PNR_RUNS ?= eb_timing eb_tag_chain eb_align eb_ped eb_fir eb_bunch_ped eb_peak eb_sat eb_decide \
-  eb_cal eb_slice eb_sum eb_frame eb_readout eb_regs eb_bunch_learn eb_reset_tree
+  eb_cal eb_subtime eb_slice eb_slice_odd eb_sum eb_frame eb_readout eb_regs eb_bunch_learn \
+  eb_reset_tree
 
 # The reset run of the gates also takes the small build whole.
 GATE_RUNS := $(PNR_RUNS) $(if $(TOP_PRESENT),small)
