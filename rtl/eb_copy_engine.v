@@ -57,6 +57,7 @@ module eb_copy_engine #(
     input  wire [NUM_SLICES*256-1:0] result_row,
     output wire [               6:0] set_row,
     input  wire [     `EB_SET_W-1:0] set_entry,
+    input  wire                      mode_entry,
 
     output wire                           copy_wr_valid,
     output wire [      DERAND_ADDR_W-1:0] copy_wr_addr,
@@ -70,6 +71,7 @@ module eb_copy_engine #(
     output wire [  `EB_CROSSING_W-1:0] desc_crossing,
     output wire [     `EB_INDEX_W-1:0] desc_central,
     output wire [       `EB_SET_W-1:0] desc_set,
+    output wire                        desc_mode,
     output wire                        desc_test_pulse,
     output wire [    `EB_WINDOW_W-1:0] desc_window,
     output wire [    `EB_WINDOW_W-1:0] desc_pre,
@@ -123,6 +125,7 @@ module eb_copy_engine #(
   reg [`EB_RO_LATENCY_W:0] work_span_reg;
   reg [`EB_INDEX_W-1:0] work_central_reg;
   reg [`EB_SET_W-1:0] work_set_reg;
+  reg work_mode_reg;
   reg [`EB_INDEX_W-1:0] work_oldest_reg;
   reg [WORDS_W-1:0] work_words_reg;
   reg [DERAND_ADDR_W-1:0] work_base_reg;
@@ -235,6 +238,7 @@ module eb_copy_engine #(
     if (take_copy) begin
       work_base_reg <= write_ptr_reg;
       work_set_reg  <= set_entry;
+      work_mode_reg <= mode_entry;
     end
   end
 
@@ -340,6 +344,7 @@ module eb_copy_engine #(
   assign desc_crossing    = take_run ? {`EB_CROSSING_W{1'b0}} : work_crossing_reg;
   assign desc_central     = (take_run || take_lost) ? {`EB_INDEX_W{1'b0}} : work_central_reg;
   assign desc_set         = (take_run || take_lost) ? {`EB_SET_W{1'b0}} : work_set_reg;
+  assign desc_mode        = (take_run || take_lost) ? 1'b0 : work_mode_reg;
   assign desc_test_pulse  = take_run ? run_test_pulse : work_test_pulse_reg;
   assign desc_window      = take_run ? run_window : work_window_reg;
   assign desc_pre         = take_run ? run_pre : work_pre_reg;

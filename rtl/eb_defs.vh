@@ -219,7 +219,7 @@
 `define EB_PIPE_DEPTH        128
 `define EB_RUN_COUNT_W       16
 `define EB_EVENT_MARKER      8'hEB
-`define EB_EVENT_VERSION     8'h02
+`define EB_EVENT_VERSION     8'h03
 `define EB_TRAILER_MARKER    8'hE0
 `define EB_EVFLAG_OVERFLOW   0
 `define EB_EVFLAG_DATA_LOST  1

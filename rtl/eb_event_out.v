@@ -23,6 +23,7 @@ module eb_event_out #(
     input  wire [  `EB_CROSSING_W-1:0] desc_crossing,
     input  wire [     `EB_INDEX_W-1:0] desc_central,
     input  wire [       `EB_SET_W-1:0] desc_set,
+    input  wire                        desc_mode,
     input  wire                        desc_test_pulse,
     input  wire [    `EB_WINDOW_W-1:0] desc_window,
     input  wire [    `EB_WINDOW_W-1:0] desc_pre,
@@ -88,6 +89,7 @@ module eb_event_out #(
   reg [`EB_CROSSING_W-1:0] desc_crossing_mem[0:DESC_DEPTH-1];
   reg [`EB_INDEX_W-1:0] desc_central_mem[0:DESC_DEPTH-1];
   reg [`EB_SET_W-1:0] desc_set_mem[0:DESC_DEPTH-1];
+  reg [DESC_DEPTH-1:0] desc_mode_mem;
   reg [DESC_DEPTH-1:0] desc_test_pulse_mem;
   reg [`EB_WINDOW_W-1:0] desc_window_mem[0:DESC_DEPTH-1];
   reg [`EB_WINDOW_W-1:0] desc_pre_mem[0:DESC_DEPTH-1];
@@ -110,6 +112,7 @@ module eb_event_out #(
   reg [`EB_CROSSING_W-1:0] cur_crossing_reg;
   reg [`EB_INDEX_W-1:0] cur_central_reg;
   reg [`EB_SET_W-1:0] cur_set_reg;
+  reg cur_mode_reg;
   reg cur_test_pulse_reg;
   reg [`EB_WINDOW_W-1:0] cur_window_reg;
   reg [`EB_WINDOW_W-1:0] cur_pre_reg;
@@ -169,6 +172,7 @@ module eb_event_out #(
       desc_crossing_mem[desc_wr_ptr_reg]    <= desc_crossing;
       desc_central_mem[desc_wr_ptr_reg]     <= desc_central;
       desc_set_mem[desc_wr_ptr_reg]         <= desc_set;
+      desc_mode_mem[desc_wr_ptr_reg]        <= desc_mode;
       desc_test_pulse_mem[desc_wr_ptr_reg]  <= desc_test_pulse;
       desc_window_mem[desc_wr_ptr_reg]      <= desc_window;
       desc_pre_mem[desc_wr_ptr_reg]         <= desc_pre;
@@ -226,7 +230,8 @@ module eb_event_out #(
     1'b0,
     cur_latency_reg,
     flags,
-    2'b00,
+    1'b0,
+    cur_mode_reg,
     cur_set_reg,
     cur_central_reg,
     16'h0000
@@ -295,6 +300,7 @@ module eb_event_out #(
       cur_crossing_reg    <= desc_crossing_mem[desc_rd_ptr_reg];
       cur_central_reg     <= desc_central_mem[desc_rd_ptr_reg];
       cur_set_reg         <= desc_set_mem[desc_rd_ptr_reg];
+      cur_mode_reg        <= desc_mode_mem[desc_rd_ptr_reg];
       cur_test_pulse_reg  <= desc_test_pulse_mem[desc_rd_ptr_reg];
       cur_window_reg      <= desc_window_mem[desc_rd_ptr_reg];
       cur_pre_reg         <= desc_pre_mem[desc_rd_ptr_reg];

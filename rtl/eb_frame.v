@@ -58,6 +58,7 @@ module eb_frame #(
   localparam PAYLOAD_TOWER_MID = 7;
   localparam PAYLOAD_TOWER_ID_SAT = 6;
   localparam PAYLOAD_TOWER_ID = 5;
+  localparam PAYLOAD_TOWER_OVERSAMPLED = 4;
   localparam PAYLOAD_TOTAL_LSB = 4;
   localparam PAYLOAD_JET_MID = 3;
   localparam PAYLOAD_JET_FULL = 2;
@@ -163,6 +164,7 @@ module eb_frame #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire frame_bank = frame_index[0];
   wire frame_valid = tag_105[`EB_TAG_VALID] & tag_105[`EB_TAG_SYNC];
+  wire frame_oversampled = tag_105[`EB_TAG_OVERSAMPLED];
 
   // header of the next cycle, common to every lane
   wire header_valid_next = tag_104[`EB_TAG_VALID] & tag_104[`EB_TAG_SYNC];
@@ -197,6 +199,7 @@ module eb_frame #(
       tower_payload[lane*PAYLOAD_BITS+PAYLOAD_TOWER_MID] = frame_tower_flags[lane*TOWER_FLAGS+FLAG_MID];
       tower_payload[lane*PAYLOAD_BITS+PAYLOAD_TOWER_ID_SAT] = frame_tower_flags[lane*TOWER_FLAGS+FLAG_ID_SAT];
       tower_payload[lane*PAYLOAD_BITS+PAYLOAD_TOWER_ID] = frame_tower_flags[lane*TOWER_FLAGS+FLAG_ID];
+      tower_payload[lane*PAYLOAD_BITS+PAYLOAD_TOWER_OVERSAMPLED] = frame_oversampled;
     end
   end
 

@@ -6,14 +6,14 @@
 // lands in macro c/4, slot c%4, written with the bit mask as the channel
 // passes. A read of one row of the four macros returns the 16 slots of a
 // crossing. A ring of flip-flops beside the macros keeps the coefficient set
-// of each row, written with the sample word of channel 0.
+// and the input mode of each row, written with the sample word of channel 0.
 module eb_pipe_mem #(
     parameter NUM_SLICES = 16
 ) (
     input wire clk,
 
-    // Writes use the phase, the row bits of the index, the set and the valid
-    // bit.
+    // Writes use the phase, the row bits of the index, the set, the mode and
+    // the valid bit.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [            `EB_TAG_W-1:0] tag_24,
     input wire [            `EB_TAG_W-1:0] tag_79,
@@ -28,7 +28,8 @@ module eb_pipe_mem #(
     output wire [NUM_SLICES*256-1:0] result_row,
 
     input  wire [          6:0] set_row,
-    output wire [`EB_SET_W-1:0] set_entry
+    output wire [`EB_SET_W-1:0] set_entry,
+    output wire                 mode_entry
 );
 
   localparam MACROS = 4;
@@ -89,17 +90,18 @@ module eb_pipe_mem #(
     end
   endgenerate
 
-  // set ring
-  reg [`EB_SET_W-1:0] set_ring[0:`EB_PIPE_DEPTH-1];
-  reg [`EB_SET_W-1:0] set_entry_reg;
+  // set and mode ring
+  reg [`EB_SET_W:0] ring[0:`EB_PIPE_DEPTH-1];
+  reg [`EB_SET_W:0] entry_reg;
 
   always @(posedge clk) begin
     if (tag_24[`EB_TAG_VALID] && (sample_phase == {`EB_PHASE_W{1'b0}})) begin
-      set_ring[sample_index[6:0]] <= tag_24[`EB_TAG_SET];
+      ring[sample_index[6:0]] <= {tag_24[`EB_TAG_OVERSAMPLED], tag_24[`EB_TAG_SET]};
     end
-    set_entry_reg <= set_ring[set_row];
+    entry_reg <= ring[set_row];
   end
 
-  assign set_entry = set_entry_reg;
+  assign set_entry  = entry_reg[`EB_SET_W-1:0];
+  assign mode_entry = entry_reg[`EB_SET_W];
 
 endmodule

@@ -3,7 +3,8 @@
 // channel in the phase of tag_79, and a three-stage pipeline compares it, reads
 // that channel's counter and writes it back, so a counter is only touched in
 // its own phase slot. In the first crossing after a gate ends every counter
-// moves to the readable bank and restarts from that crossing's hit.
+// moves to the readable bank and restarts from that crossing's hit. Odd
+// slices score no hit in an oversampled crossing.
 `include "eb_defs.vh"
 
 module eb_rate_meter #(
@@ -42,6 +43,7 @@ module eb_rate_meter #(
   wire crossing_start = tag_valid && (tag_phase == {`EB_PHASE_W{1'b0}});
   wire commit_now = crossing_start && tag[`EB_TAG_COMMIT];
   wire orbit_start_now = crossing_start && tag[`EB_TAG_ORBIT_START];
+  wire oversampled = tag[`EB_TAG_OVERSAMPLED];
 
   reg [`EB_ET_W-1:0] threshold_active_reg;
   reg [15:0] gate_active_reg;
@@ -95,7 +97,8 @@ module eb_rate_meter #(
     compare_slot_reg     <= tag_phase;
     compare_gate_end_reg <= gate_end;
     for (i = 0; i < NUM_SLICES; i = i + 1) begin
-      compare_hit_reg[i] <= (tower_et[i*`EB_ET_W+:`EB_ET_W] >= threshold_now);
+      compare_hit_reg[i] <= (tower_et[i*`EB_ET_W+:`EB_ET_W] >= threshold_now) &&
+          !(oversampled && (i % 2 == 1));
     end
   end
 

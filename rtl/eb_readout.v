@@ -191,6 +191,7 @@ module eb_readout #(
   wire [NUM_SLICES*256-1:0] result_row;
   wire [               6:0] set_row;
   wire [     `EB_SET_W-1:0] set_entry;
+  wire                      mode_entry;
 
   eb_pipe_mem #(
       .NUM_SLICES(NUM_SLICES)
@@ -206,7 +207,8 @@ module eb_readout #(
       .sample_row  (sample_row),
       .result_row  (result_row),
       .set_row     (set_row),
-      .set_entry   (set_entry)
+      .set_entry   (set_entry),
+      .mode_entry  (mode_entry)
   );
 
   // copy engine
@@ -226,6 +228,7 @@ module eb_readout #(
   wire [  `EB_CROSSING_W-1:0] desc_crossing;
   wire [     `EB_INDEX_W-1:0] desc_central;
   wire [       `EB_SET_W-1:0] desc_set;
+  wire                        desc_mode;
   wire                        desc_test_pulse;
   wire [    `EB_WINDOW_W-1:0] desc_window;
   wire [    `EB_WINDOW_W-1:0] desc_pre;
@@ -280,6 +283,7 @@ module eb_readout #(
       .result_row      (result_row),
       .set_row         (set_row),
       .set_entry       (set_entry),
+      .mode_entry      (mode_entry),
       .copy_wr_valid   (copy_wr_valid),
       .copy_wr_addr    (copy_wr_addr),
       .copy_wr_data    (copy_wr_data),
@@ -291,6 +295,7 @@ module eb_readout #(
       .desc_crossing   (desc_crossing),
       .desc_central    (desc_central),
       .desc_set        (desc_set),
+      .desc_mode       (desc_mode),
       .desc_test_pulse (desc_test_pulse),
       .desc_window     (desc_window),
       .desc_pre        (desc_pre),
@@ -352,6 +357,7 @@ module eb_readout #(
       .desc_crossing   (desc_crossing),
       .desc_central    (desc_central),
       .desc_set        (desc_set),
+      .desc_mode       (desc_mode),
       .desc_test_pulse (desc_test_pulse),
       .desc_window     (desc_window),
       .desc_pre        (desc_pre),

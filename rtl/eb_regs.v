@@ -63,6 +63,7 @@ module eb_regs #(
     output wire                        playback_enable,
     output wire [                 4:0] playback_length,
     output wire [    `EB_LIMITS_W-1:0] set_limits,
+    output wire                        input_mode,
 
     output wire commit_request,
     output wire tp_command,
@@ -359,7 +360,8 @@ module eb_regs #(
       .spy_post         (spy_post),
       .playback_enable  (playback_enable),
       .playback_length  (playback_length),
-      .set_limits       (set_limits)
+      .set_limits       (set_limits),
+      .input_mode       (input_mode)
   );
 
   // commands, sticky flags, interrupt and counters

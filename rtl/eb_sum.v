@@ -4,7 +4,9 @@
 // every accumulator holds a whole crossing, so all elements are copied to the
 // output registers there and hold from T0(n)+95 to T0(n)+109. The total adds
 // the slices of each cycle in a registered tree and accumulates the root the
-// same way, holding from T0(n)+95+TREE_LEVELS for 15 cycles.
+// same way, holding from T0(n)+95+TREE_LEVELS for 15 cycles. In an
+// oversampled crossing the odd slices carry time words, so their towers count
+// as zero in both.
 `include "eb_defs.vh"
 
 module eb_sum #(
@@ -12,7 +14,7 @@ module eb_sum #(
 ) (
     input  wire                                                     clk,
     input  wire                                                     rst_n,
-    // only the phase of the tag is used
+    // only the phase and the mode of the tag are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                                    `EB_TAG_W-1:0] tag_79,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -34,6 +36,21 @@ module eb_sum #(
 
   wire [`EB_PHASE_W-1:0] phase = tag_79[`EB_TAG_PHASE];
   wire crossing_first = (phase == 0);
+  wire oversampled = tag_79[`EB_TAG_OVERSAMPLED];
+
+  // towers as summed, odd slices cleared in oversampled crossings
+  wire [NUM_SLICES*ET_W-1:0] sum_et;
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < NUM_SLICES; slice = slice + 1) begin : gen_sum_et
+      if (slice % 2 == 1) begin : gen_partner
+        assign sum_et[slice*ET_W+:ET_W] = oversampled ? {ET_W{1'b0}} : tower_et[slice*ET_W+:ET_W];
+      end else begin : gen_primary
+        assign sum_et[slice*ET_W+:ET_W] = tower_et[slice*ET_W+:ET_W];
+      end
+    end
+  endgenerate
 
   // phase decode
   wire [PHASES-1:0] phase_hot;
@@ -64,7 +81,7 @@ module eb_sum #(
         localparam SLICE_OF = CHANNEL / PHASES;
         localparam PHASE_OF = CHANNEL % PHASES;
         assign member_et[member*ET_W+:ET_W] =
-            phase_hot[PHASE_OF] ? tower_et[SLICE_OF*ET_W+:ET_W] : {ET_W{1'b0}};
+            phase_hot[PHASE_OF] ? sum_et[SLICE_OF*ET_W+:ET_W] : {ET_W{1'b0}};
       end
 
       assign jet_input = member_et[0+:ET_W] | member_et[ET_W+:ET_W] |
@@ -100,7 +117,7 @@ module eb_sum #(
   generate
     for (leaf = 0; leaf < TREE_LEAVES; leaf = leaf + 1) begin : gen_leaf
       if (leaf < NUM_SLICES) begin : gen_slice
-        wire [ET_W-1:0] leaf_et = tower_et[leaf*ET_W+:ET_W];
+        wire [ET_W-1:0] leaf_et = sum_et[leaf*ET_W+:ET_W];
         assign node_sum[(TREE_LEAVES+leaf-1)*NODE_W+:NODE_W] = {{(NODE_W - ET_W) {1'b0}}, leaf_et};
         assign node_full[TREE_LEAVES+leaf-1] = (leaf_et == `EB_ET_MAX);
       end else begin : gen_pad

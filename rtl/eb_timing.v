@@ -28,6 +28,7 @@ module eb_timing (
     input  wire [ `EB_RO_LATENCY_W-1:0] ro_latency,
     input  wire                         ro_zs,
     input  wire [     `EB_LIMITS_W-1:0] set_limits,
+    input  wire                         input_mode,
     // bunch-pattern request port
     input  wire                         bp_req_valid,
     output wire                         bp_req_ready,
@@ -182,6 +183,26 @@ module eb_timing (
   wire [`EB_LIMITS_W-1:0] limits_next = commit_now ? set_limits : limits_active_reg;
   wire limits_change = commit_now && (set_limits != limits_active_reg);
   wire sets_on_next = (limits_next != {`EB_LIMITS_W{1'b0}});
+
+  // Input mode, fixed for a crossing at its start like the set
+  reg mode_active_reg;
+  reg oversampled_reg;
+
+  wire mode_next = commit_now ? input_mode : mode_active_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mode_active_reg <= 1'b0;
+      oversampled_reg <= 1'b0;
+    end else begin
+      if (commit_now) begin
+        mode_active_reg <= input_mode;
+      end
+      if (crossing_start) begin
+        oversampled_reg <= mode_next;
+      end
+    end
+  end
 
   function [`EB_SET_W-1:0] set_of;
     input [`EB_POSITION_W-1:0] position;
@@ -384,7 +405,7 @@ module eb_timing (
   assign tag_out[`EB_TAG_SET] = empty ? 2'd0 : fill_set_reg;
   assign tag_out[`EB_TAG_SETTLED] = settled_reg;
   assign tag_out[`EB_TAG_SETS_ON] = sets_on_reg;
-  assign tag_out[`EB_TAG_OVERSAMPLED] = 1'b0;
+  assign tag_out[`EB_TAG_OVERSAMPLED] = oversampled_reg;
 
   // The framing loads its output words a cycle ahead, paced by this phase.
   assign phase_next = next_phase;

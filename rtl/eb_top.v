@@ -156,6 +156,7 @@ module eb_top #(
   // shadow settings from the register block
   wire [`EB_CROSSING_W-1:0] orbit_length;
   wire [`EB_LIMITS_W-1:0] set_limits;
+  wire input_mode;
   wire [`EB_VETO_W-1:0] veto;
   wire [`EB_RAW_W-1:0] sat_code;
   wire [`EB_TABLE_W-1:0] decision_table;
@@ -301,6 +302,7 @@ module eb_top #(
       .commit_request     (commit_request),
       .orbit_length       (orbit_length),
       .set_limits         (set_limits),
+      .input_mode         (input_mode),
       .tp_crossing        (tp_crossing),
       .tp_delay           (tp_delay),
       .tp_count           (tp_count),
@@ -639,6 +641,7 @@ module eb_top #(
       .cfg_rdata           (cfg_rdata_reg),
       .orbit_length        (orbit_length),
       .set_limits          (set_limits),
+      .input_mode          (input_mode),
       .veto                (veto),
       .sat_code            (sat_code),
       .decision_table      (decision_table),

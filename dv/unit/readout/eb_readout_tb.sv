@@ -169,6 +169,12 @@ module eb_readout_tb;
     return h[17:16];
   endfunction
 
+  // input mode of every crossing, also carried by its tag
+  function automatic logic mode_value(longint abs_crossing);
+    logic [31:0] h = mix(abs_crossing, 0, 4);
+    return h[5];
+  endfunction
+
   // test knobs, set by the scenario
   int                  seed;
   bit                  reset_request;
@@ -245,6 +251,8 @@ module eb_readout_tb;
   int                  count_busy_queue;
   int                  count_idle;
   int                  count_set              [      4];
+  int                  count_mode             [      2];
+  int                  count_lost_mode;
   int                  count_zs_none;
   int                  count_ring_overwritten;
   bit                  first_cycle;
@@ -324,6 +332,7 @@ module eb_readout_tb;
       tag[`EB_TAG_VALID]       = 1'b1;
       tag[`EB_TAG_SET]         = set_value(gen_abs);
       tag[`EB_TAG_SETS_ON]     = 1'b1;
+      tag[`EB_TAG_OVERSAMPLED] = mode_value(gen_abs);
       tag_0                    = tag;
       for (int i = HISTORY - 1; i > 0; i--) begin
         tag_history[i] = tag_history[i-1];
@@ -444,11 +453,11 @@ module eb_readout_tb;
     oldest = e.acc.abs_crossing - e.acc.latency - e.acc.pre;
     age = gen_abs - oldest;
     e.words = (e.acc.window + 1) * GROUPS;
-    // The set ring entry of the central crossing was rewritten by a crossing
-    // with a nonzero set, so a stale read would show in the header.
+    // The ring entry of the central crossing was rewritten by a crossing
+    // with a nonzero set or mode, so a stale read would show in the header.
     central = e.acc.abs_crossing - e.acc.latency;
     e.ring_overwritten = (central >= reset_abs) && (gen_abs - central >= 130) &&
-        (set_value(central + 128) != 0);
+        ((set_value(central + 128) != 0) || mode_value(central + 128));
     if (oldest < reset_abs) begin
       e.kind = KIND_DATA_LOST;
     end else if (age <= AGE_LIMIT) begin
@@ -505,7 +514,7 @@ module eb_readout_tb;
     out.delete();
     out.push_back({
                   8'hEB,
-                  8'h02,
+                  8'h03,
                   8'(e.acc.ecr),
                   24'(e.acc.event_number),
                   4'h0,
@@ -519,7 +528,8 @@ module eb_readout_tb;
                   1'b0,
                   8'(e.acc.latency),
                   flags,
-                  2'b00,
+                  1'b0,
+                  empty ? 1'b0 : mode_value(central),
                   empty ? 2'b00 : set_value(central),
                   empty ? 12'h000 : central_index,
                   16'h0000
@@ -594,11 +604,13 @@ module eb_readout_tb;
       count_data_lost++;
       if (e.acc.first_cycle) count_first_cycle_lost++;
       if (e.ring_overwritten) count_ring_overwritten++;
+      if (mode_value(e.acc.abs_crossing - e.acc.latency)) count_lost_mode++;
     end else begin
       count_data++;
       if (e.acc.zs) count_zs_events++;
       if (e.acc.zs && (want.size() == 3)) count_zs_none++;
       count_set[set_value(e.acc.abs_crossing-e.acc.latency)]++;
+      count_mode[mode_value(e.acc.abs_crossing-e.acc.latency)]++;
     end
     if (measure && (e.kind != KIND_OVERFLOW)) begin
       if (lost) measured_data_lost++;
@@ -1051,6 +1063,9 @@ module eb_readout_tb;
         "sets of events with data: %0d/%0d/%0d/%0d, %0d zero-suppressed with no channel passing, %0d data lost past a set ring rewrite",
         count_set[0], count_set[1], count_set[2], count_set[3], count_zs_none,
         count_ring_overwritten);
+    $display(
+        "modes of events with data: %0d normal, %0d oversampled, %0d data lost with an oversampled central crossing",
+        count_mode[0], count_mode[1], count_lost_mode);
     if (copy_count != 0) begin
       $display("target load: copy %0.1f cycles mean, %0d max, decision to descriptor",
                real'(copy_cycles_sum) / copy_count, copy_cycles_max);
@@ -1065,7 +1080,8 @@ module eb_readout_tb;
     if (count_data == 0 || count_data_lost == 0 || count_overflow == 0 || count_zs_events == 0 ||
         count_first_cycle_lost < 5 || count_lost_flag == 0 || count_long_runs == 0 || count_busy_fill == 0 ||
         count_busy_queue == 0 || count_idle == 0 || count_set[0] == 0 || count_set[1] == 0 ||
-        count_set[2] == 0 || count_set[3] == 0 || count_zs_none == 0 || count_ring_overwritten == 0) begin
+        count_set[2] == 0 || count_set[3] == 0 || count_zs_none == 0 || count_ring_overwritten == 0 ||
+        count_mode[0] == 0 || count_mode[1] == 0 || count_lost_mode == 0) begin
       $error("a scenario did not happen");
       errors++;
     end
