@@ -1,7 +1,7 @@
 # IV-02, back half, on eb_event_out with NUM_SLICES = 2 and read data free.
 # prove: every descriptor pushed leaves, in push order, as its count of
 # events, each with the descriptor's first number plus its place, ECR count,
-# crossing, settings and set in the header beats and the trailer; no trailer
+# crossing, settings, set and mode in the header beats and the trailer; no trailer
 # without an event taken; stream held until TREADY; room is lost only by a
 # push. Unbounded, k-induction of depth 1. cover: bounded, depth 20.
 [tasks]

@@ -16,6 +16,7 @@ module eb_event_out_formal #(
     input logic [     `EB_CROSSING_W-1:0] desc_crossing,
     input logic [        `EB_INDEX_W-1:0] desc_central,
     input logic [          `EB_SET_W-1:0] desc_set,
+    input logic                           desc_mode,
     input logic                           desc_test_pulse,
     input logic [       `EB_WINDOW_W-1:0] desc_window,
     input logic [       `EB_WINDOW_W-1:0] desc_pre,
@@ -97,6 +98,7 @@ module eb_event_out_formal #(
       .desc_crossing   (desc_crossing),
       .desc_central    (desc_central),
       .desc_set        (desc_set),
+      .desc_mode       (desc_mode),
       .desc_test_pulse (desc_test_pulse),
       .desc_window     (desc_window),
       .desc_pre        (desc_pre),
@@ -132,6 +134,7 @@ module eb_event_out_formal #(
     logic                        zs;
     logic                        run;
     logic [`EB_SET_W-1:0]        set;
+    logic                        mode;
   } stamp_t;
 
   function automatic logic header0_ok(input stamp_t stamp, input logic [63:0] beat);
@@ -142,7 +145,8 @@ module eb_event_out_formal #(
   function automatic logic header1_ok(input stamp_t stamp, input logic [63:0] beat);
     return beat[55:53] == stamp.window && beat[52:50] == stamp.pre && beat[49] == stamp.zs &&
         beat[47:40] == {1'b0, stamp.latency} && beat[32+`EB_EVFLAG_OVERFLOW] == stamp.run &&
-        beat[32+`EB_EVFLAG_TEST_PULSE] == stamp.test_pulse && beat[`EB_HEADER1_SET] == stamp.set;
+        beat[32+`EB_EVFLAG_TEST_PULSE] == stamp.test_pulse && beat[`EB_HEADER1_SET] == stamp.set &&
+        beat[`EB_HEADER1_MODE] == stamp.mode;
   endfunction
 
   function automatic logic trailer_ok(input stamp_t stamp, input logic [63:0] beat);
@@ -155,7 +159,8 @@ module eb_event_out_formal #(
     return first.event_number + EVENT_W'(offset) == stamp.event_number && first.ecr == stamp.ecr &&
         first.crossing == stamp.crossing && first.test_pulse == stamp.test_pulse &&
         first.window == stamp.window && first.pre == stamp.pre && first.latency == stamp.latency &&
-        first.zs == stamp.zs && first.run == stamp.run && first.set == stamp.set;
+        first.zs == stamp.zs && first.run == stamp.run && first.set == stamp.set &&
+        first.mode == stamp.mode;
   endfunction
 
   // stream port
@@ -230,7 +235,8 @@ module eb_event_out_formal #(
           latency: u_event_out.cur_latency_reg,
           zs: u_event_out.cur_zs_reg,
           run: u_event_out.cur_overflow_reg,
-          set: u_event_out.cur_set_reg
+          set: u_event_out.cur_set_reg,
+          mode: u_event_out.cur_mode_reg
       };
 
   // Events taken from the descriptor FIFO and not yet through the port
@@ -283,7 +289,8 @@ module eb_event_out_formal #(
             latency: desc_latency,
             zs: desc_zs,
             run: desc_overflow,
-            set: desc_set
+            set: desc_set,
+            mode: desc_mode
         };
       end else if (waiting_reg && desc_pop) begin
         if (desc_ahead_reg == '0) begin
@@ -368,7 +375,8 @@ module eb_event_out_formal #(
           u_event_out.desc_overflow_mem[
           DESC_PTR_W'(u_event_out.desc_rd_ptr_reg+desc_ahead_reg)
           ],
-          set: u_event_out.desc_set_mem[DESC_PTR_W'(u_event_out.desc_rd_ptr_reg+desc_ahead_reg)]
+          set: u_event_out.desc_set_mem[DESC_PTR_W'(u_event_out.desc_rd_ptr_reg+desc_ahead_reg)],
+          mode: u_event_out.desc_mode_mem[DESC_PTR_W'(u_event_out.desc_rd_ptr_reg+desc_ahead_reg)]
       };
 
   logic [COUNT_W-1:0] waiting_count;

@@ -156,8 +156,8 @@ module eb_readout_formal #(
   function automatic logic header1_ok(input stamp_t stamp, input logic [63:0] beat);
     return beat[55:53] == stamp.window && beat[52:50] == stamp.pre && beat[49] == stamp.zs &&
         beat[47:40] == {1'b0, stamp.latency} && beat[32+`EB_EVFLAG_OVERFLOW] == stamp.run &&
-        beat[32+`EB_EVFLAG_TEST_PULSE] == stamp.test_pulse && beat[31:30] == 2'b00 &&
-        (!beat[32+`EB_EVFLAG_EMPTY] || beat[29:16] == 14'h0000);
+        beat[32+`EB_EVFLAG_TEST_PULSE] == stamp.test_pulse && beat[31] == 1'b0 &&
+        (!beat[32+`EB_EVFLAG_EMPTY] || beat[30:16] == 15'h0000);
   endfunction
 
   function automatic logic trailer_ok(input stamp_t stamp, input logic [63:0] beat);

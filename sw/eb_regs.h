@@ -39,7 +39,6 @@
 #define EB_TABLE_ADDR                       0x0080u
 #define EB_TABLE_DATA                       0x0084u
 #define EB_SET_LIMITS                       0x0088u
-/* INPUT_MODE is not yet in the RTL: the address answers SLVERR */
 #define EB_INPUT_MODE                       0x008Cu
 #define EB_LEARN_MASK_BASE                  0x00A0u
 #define EB_LEARN_MASK_WORDS                 8u

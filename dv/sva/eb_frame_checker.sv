@@ -108,8 +108,11 @@ module eb_frame_checker #(
       automatic int   sum = 0;
       automatic logic full = 1'b0;
       for (int member = 0; member < 4; member++) begin
-        sum += int'(seen_et[frame_slot][4*jet+member]);
-        full |= (seen_et[frame_slot][4*jet+member] == `EB_ET_MAX);
+        automatic int channel = 4 * jet + member;
+        // odd slices are left out of the sums of an oversampled crossing
+        if (tag_105[`EB_TAG_OVERSAMPLED] && (channel / PHASES) % 2 == 1) continue;
+        sum += int'(seen_et[frame_slot][channel]);
+        full |= (seen_et[frame_slot][channel] == `EB_ET_MAX);
       end
       if (full) sum = int'(`EB_JET_MAX);
       expected_total += sum;

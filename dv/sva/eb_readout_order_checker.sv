@@ -81,14 +81,14 @@ module eb_readout_order_checker #(
   } stamp_t;
 
   function automatic logic header0_ok(input stamp_t stamp, input logic [63:0] beat);
-    return beat[63:48] == 16'hEB02 && beat[47:40] == stamp.ecr && beat[39:16] == stamp.event_number &&
+    return beat[63:48] == 16'hEB03 && beat[47:40] == stamp.ecr && beat[39:16] == stamp.event_number &&
         beat[15:12] == 4'h0 && beat[11:0] == (stamp.run ? 12'h000 : stamp.crossing);
   endfunction
 
   function automatic logic header1_ok(input stamp_t stamp, input logic [63:0] beat);
     return beat[55:53] == stamp.window && beat[52:50] == stamp.pre && beat[49] == stamp.zs &&
         beat[47:40] == {1'b0, stamp.latency} && beat[32] == stamp.run && beat[35] == stamp.test_pulse &&
-        beat[31:30] == 2'b00 && (!(beat[32] || beat[33]) || beat[29:16] == 14'h0000);
+        beat[31] == 1'b0 && (!(beat[32] || beat[33]) || beat[30:16] == 15'h0000);
   endfunction
 
   function automatic logic trailer_ok(input stamp_t stamp, input logic [63:0] beat);

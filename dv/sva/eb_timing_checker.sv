@@ -114,7 +114,9 @@ module eb_timing_set_checker (
     input logic [     `EB_SET_W-1:0] set,
     input logic                      settled,
     input logic                      sets_on,
-    input logic                      restart
+    input logic                      restart,
+    input logic                      input_mode,
+    input logic                      oversampled
 );
 
   // checks start once the reset has reached the unit
@@ -136,6 +138,10 @@ module eb_timing_set_checker (
   logic [`EB_LIMITS_W-1:0] in_force_reg;
   logic written_reg;
 
+  // input mode committed last, and the one in force for the current crossing
+  logic mode_committed_reg;
+  logic mode_in_force_reg;
+
   wire [`EB_LIMITS_W-1:0] in_force_next = commit_now ? set_limits : committed_reg;
   wire pattern_commit = commit_now && written_reg;
   wire disruption = crossing_start && to_zero && (realign || length_change || pattern_commit);
@@ -147,7 +153,11 @@ module eb_timing_set_checker (
       committed_reg <= '0;
       in_force_reg  <= '0;
       written_reg   <= 1'b0;
+      mode_committed_reg <= 1'b0;
+      mode_in_force_reg <= 1'b0;
     end else begin
+      if (commit_now) mode_committed_reg <= input_mode;
+      if (crossing_start) mode_in_force_reg <= commit_now ? input_mode : mode_committed_reg;
       if (commit_now) committed_reg <= set_limits;
       if (crossing_start) in_force_reg <= in_force_next;
       if (commit_now) written_reg <= 1'b0;
@@ -187,6 +197,10 @@ module eb_timing_set_checker (
   assert property (@(posedge clk) sets_on == (in_force_reg != '0))
   else $error("eb_timing: sets-on flag wrong");
 
+  a_mode :
+  assert property (@(posedge clk) oversampled == mode_in_force_reg)
+  else $error("eb_timing: oversampled bit %b, mode in force %b", oversampled, mode_in_force_reg);
+
   // every coefficient-set field holds for the whole crossing
   a_fields_stable :
   assert property (@(posedge clk) $past(
@@ -201,6 +215,8 @@ module eb_timing_set_checker (
       sets_on
   ) && $stable(
       restart
+  ) && $stable(
+      oversampled
   ))
   else $error("eb_timing: coefficient-set field changed inside a crossing");
 
@@ -356,5 +372,7 @@ bind eb_timing eb_timing_set_checker u_set_checker (
     .set           (tag_out[`EB_TAG_SET]),
     .settled       (tag_out[`EB_TAG_SETTLED]),
     .sets_on       (tag_out[`EB_TAG_SETS_ON]),
-    .restart       (tag_out[`EB_TAG_RESTART])
+    .restart       (tag_out[`EB_TAG_RESTART]),
+    .input_mode    (input_mode),
+    .oversampled   (tag_out[`EB_TAG_OVERSAMPLED])
 );

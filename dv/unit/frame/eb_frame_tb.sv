@@ -107,6 +107,13 @@ module eb_frame_tb #(
     return 10'(h[31:16] % 16'd1023);
   endfunction
 
+  // input mode, switching between runs of four crossings
+  function automatic logic mode_of(int ep, int idx);
+    logic [31:0] h;
+    h = mix(ep, idx / 4, -2);
+    return h[9];
+  endfunction
+
   function automatic logic [15:0] result_of(int ep, int idx, int g);
     logic [31:0] h;
     logic [15:0] word;
@@ -136,6 +143,7 @@ module eb_frame_tb #(
     tag_0[`EB_TAG_TEST_PULSE] = flags[2];
     tag_0[`EB_TAG_SYNC] = sync;
     tag_0[`EB_TAG_VALID] = 1'b1;
+    tag_0[`EB_TAG_OVERSAMPLED] = mode_of(epoch, index);
   end
 
   always_ff @(posedge clk) begin
@@ -221,6 +229,8 @@ module eb_frame_tb #(
   int count_total_full;
   int count_tower_flags[3];
   int count_jet_mid;
+  int count_oversampled;
+  int count_example;
 
   task automatic build_frame(input logic [TAG_W-1:0] tag);
     logic valid;
@@ -232,11 +242,14 @@ module eb_frame_tb #(
     logic total_full;
     logic [15:0] header;
     logic [`EB_PAYLOAD_BITS-1:0] payload;
+    logic oversampled;
 
     valid = tag[`EB_TAG_VALID] && tag[`EB_TAG_SYNC];
     idx = int'(tag[`EB_TAG_INDEX]);
     expected_valid = int'(valid);
     expected_index = idx;
+    oversampled = mode_of(epoch, idx);
+    if (valid && oversampled) count_oversampled++;
     header = {
       tag[`EB_TAG_CROSSING],
       !valid,
@@ -258,14 +271,40 @@ module eb_frame_tb #(
       jets[k] = 0;
       full = 1'b0;
       for (int m = 0; m < 4; m++) begin
-        jets[k] += ets[4*k+m];
-        if (ets[4*k+m] == 1023) full = 1'b1;
+        int g;
+        g = 4 * k + m;
+        // partner channels (odd slices) are left out of oversampled sums
+        if (oversampled && (g / PHASES) % 2 == 1) continue;
+        jets[k] += ets[g];
+        if (ets[g] == 1023) full = 1'b1;
       end
       if (full) jets[k] = 4095;
       total += jets[k];
       if (jets[k] == 4095) total_full = 1'b1;
     end
     if (total_full) total = 32'hFFFFFF;
+
+    // the jet-element example of the specification, in crossings whose ETs
+    // stay below saturation
+    if (valid && oversampled && idx % 16 < 8) begin
+      count_example++;
+      for (int j = 0; j < NUM_SLICES / 4; j++) begin
+        int want[15];
+        for (int e = 0; e < 15; e++) begin
+          want[e] = 0;
+          for (int m = 0; m < 4; m++) want[e] += ets[60*j+4*e+m];
+        end
+        foreach (want[e]) if (e inside {4, 5, 6, 12, 13, 14}) want[e] = 0;
+        want[3]  = ets[60*j+12] + ets[60*j+13] + ets[60*j+14];
+        want[7]  = ets[60*j+30] + ets[60*j+31];
+        want[11] = ets[60*j+44];
+        for (int e = 0; e < 15; e++)
+        if (jets[15*j+e] != want[e])
+          fail($sformatf(
+               "reference sum %0d of element %0d is not the example's %0d", jets[15*j+e], 15 * j + e,
+               want[e]));
+      end
+    end
 
     for (int lane = 0; lane < LANES; lane++) begin
       payload = '0;
@@ -282,7 +321,8 @@ module eb_frame_tb #(
           any_id_sat |= results[g][10] && results[g][13];
           any_id |= results[g][10];
         end
-        payload = (payload << 8) | `EB_PAYLOAD_BITS'({any_mid, any_id_sat, any_id, 5'b00000});
+        payload = (payload << 8) |
+            `EB_PAYLOAD_BITS'({any_mid, any_id_sat, any_id, oversampled, 4'b0000});
         if (any_mid) count_tower_flags[0]++;
         if (any_id_sat) count_tower_flags[1]++;
         if (any_id) count_tower_flags[2]++;
@@ -425,6 +465,8 @@ module eb_frame_tb #(
     count_total_full = 0;
     count_tower_flags = '{0, 0, 0};
     count_jet_mid = 0;
+    count_oversampled = 0;
+    count_example = 0;
     forever begin
       @(posedge clk);
       check_cycle();
@@ -513,6 +555,8 @@ module eb_frame_tb #(
     $display("  tower flags mid %0d id&sat %0d id %0d, jet lanes mid %0d full %0d, total full %0d",
              count_tower_flags[0], count_tower_flags[1], count_tower_flags[2], count_jet_mid,
              count_jet_full, count_total_full);
+    $display("  %0d oversampled frames, %0d of them checked against the jet-element example",
+             count_oversampled, count_example);
 
     if (frames_valid < 300) fail("too few valid frames");
     if (frames_zero_tag != (3 + PHASES) * ZERO_TAG_FRAMES)
@@ -521,6 +565,7 @@ module eb_frame_tb #(
     if (count_jet_full == 0 || count_total_full == 0) fail("no saturated jet element or total");
     if (count_tower_flags[0] == 0 || count_tower_flags[1] == 0 || count_jet_mid == 0)
       fail("lane flags not exercised");
+    if (count_oversampled < 100 || count_example < 20) fail("too few oversampled crossings");
     if (errors != 0) $fatal(1, "FAIL eb_frame_tb: %0d errors", errors);
     $display("PASS eb_frame_tb");
     $finish;

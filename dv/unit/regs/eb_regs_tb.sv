@@ -27,6 +27,8 @@ module eb_regs_tb;
   localparam int WORD_TABLE_ADDR = 32;
   localparam int WORD_TABLE_DATA = 33;
   localparam int WORD_SET_LIMITS = 34;
+  localparam int WORD_INPUT_MODE = 35;
+  localparam logic [15:0] INPUT_MODE = 16'h008C;
   localparam int WORD_LEARN_MASK = 40;
   localparam logic [15:0] TABLE_ADDR = 16'h0080;
   localparam logic [15:0] TABLE_DATA = 16'h0084;
@@ -138,6 +140,7 @@ module eb_regs_tb;
   wire                      playback_enable;
   wire  [              4:0] playback_length;
   wire  [             23:0] set_limits;
+  wire                      input_mode;
 
   // pulses out
   wire                      commit_request;
@@ -224,6 +227,7 @@ module eb_regs_tb;
       .playback_enable     (playback_enable),
       .playback_length     (playback_length),
       .set_limits          (set_limits),
+      .input_mode          (input_mode),
       .commit_request      (commit_request),
       .tp_command          (tp_command),
       .spy_trigger         (spy_trigger),
@@ -303,7 +307,7 @@ module eb_regs_tb;
       a.kind = KIND_GLOBAL;
       case (word)
         0, 2, 6, 7, 8, 9, 10, 11, 29, 30, 31: a.readable = 1;
-        1, 34: begin
+        1, 34, 35: begin
           a.readable = 1;
           a.writable = 1;
           a.held = 1;
@@ -389,6 +393,7 @@ module eb_regs_tb;
       28: return 32'h0000_0F01;
       32: return 32'h80FF_0FFF;
       34: return 32'h00FF_FFFF;
+      35: return 32'h0000_0001;
       16: return 32'h0000_0FFF;
       17: return 32'h0000_000F;
       18: return 32'h0000_3FFF;
@@ -615,6 +620,9 @@ module eb_regs_tb;
     if ({8'd0, set_limits} !== model_reg[WORD_SET_LIMITS])
       fail($sformatf(
            "set_limits 0x%06x against SET_LIMITS 0x%08x", set_limits, model_reg[WORD_SET_LIMITS]));
+    if ({31'd0, input_mode} !== model_reg[WORD_INPUT_MODE])
+      fail($sformatf(
+           "input_mode %b against INPUT_MODE 0x%08x", input_mode, model_reg[WORD_INPUT_MODE]));
     for (int g = 0; g < CHANNELS; g++)
       if (learn_mask[g] !== model_reg[WORD_LEARN_MASK+g/32][g%32]) begin
         fail($sformatf("learn_mask bit %0d is %b", g, learn_mask[g]));
@@ -865,6 +873,9 @@ module eb_regs_tb;
   int jump_phase = 0;
   int et_low = 0;
   int et_high = 1023;
+  int mode_percent = 0;
+  logic tag_mode = 1'b0;
+  int partner_skips = 0;
 
   int rate_threshold_active;
   int rate_gate_active;
@@ -928,6 +939,11 @@ module eb_regs_tb;
     for (int s = 0; s < NUM_SLICES; s++) begin
       g   = 15 * s + phase;
       hit = int'(et[s*10+:10]) >= rate_threshold_active;
+      // partner channels count nothing in oversampled crossings
+      if (tag[`EB_TAG_OVERSAMPLED] && (s % 2 == 1)) begin
+        if (hit) partner_skips++;
+        hit = 1'b0;
+      end
       if (rate_gate_end) begin
         rate_bank[g]  = rate_count[g];
         rate_count[g] = int'(hit);
@@ -945,6 +961,7 @@ module eb_regs_tb;
       rate_model_reset();
       tag_phase <= 0;
       tag_crossing <= 0;
+      tag_mode <= 1'b0;
       commit_crossing <= 1'b0;
       tag_79 <= '0;
       tower_et <= '0;
@@ -971,6 +988,12 @@ module eb_regs_tb;
         commit_crossing <= (next_crossing == 0) && commit_armed;
         if (next_crossing == 0) commit_armed = 1'b0;
       end
+      if (next_phase == 0) begin
+        next_tag[`EB_TAG_OVERSAMPLED] = ($urandom_range(0, 99) < mode_percent);
+      end else begin
+        next_tag[`EB_TAG_OVERSAMPLED] = tag_mode;
+      end
+      tag_mode <= next_tag[`EB_TAG_OVERSAMPLED];
       tag_phase <= next_phase;
       tag_crossing <= next_crossing;
       next_tag[`EB_TAG_VALID] = tag_valid;
@@ -1220,7 +1243,7 @@ module eb_regs_tb;
 
   // read-write registers with random data, strobes and channel order
   task automatic test_read_write();
-    int words[$] = '{4, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 28, 32, 34};
+    int words[$] = '{4, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 28, 32, 34, 35};
     for (int w = WORD_LEARN_MASK; w < WORD_LEARN_MASK + 8; w++) words.push_back(w);
     for (int round = 0; round < 12; round++) begin
       foreach (words[i]) begin
@@ -2264,6 +2287,53 @@ module eb_regs_tb;
     check_rates(CHANNELS);
   endtask
 
+  // Oversampled crossings: a mix of modes against the model, then a whole
+  // gate in oversampled mode, after which every partner channel reads 0 and
+  // most primaries do not.
+  task automatic test_rate_oversampled();
+    int nonzero;
+    tag_valid = 1'b1;
+    et_low = 490;
+    et_high = 1023;
+    mode_percent = 50;
+    rate_commit({16'd16, 6'd0, 10'd500});
+    wait_gate_end();
+    check_rates(CHANNELS);
+    mode_percent = 100;
+    rate_commit({16'd12, 6'd0, 10'd500});
+    wait_gate_end();
+    wait_gate_end();
+    check_rates(CHANNELS);
+    nonzero = 0;
+    for (int g = 0; g < CHANNELS; g++) begin
+      if ((g / 15) % 2 == 1) read_expect(16'(16'h3000 + 4 * g), 32'd0, OKAY);
+      else if (rate_bank[g] != 0) nonzero++;
+    end
+    if (nonzero < CHANNELS / 4) fail("oversampled rate test saw too few primary counts");
+    $display("partner hits left out of the rate meters: %0d", partner_skips);
+    if (partner_skips < 1000) fail("too few partner hits in oversampled crossings");
+    mode_percent = 0;
+  endtask
+
+  // INPUT_MODE: one bit, reads back, cleared by reset
+  task automatic test_input_mode();
+    write_expect(INPUT_MODE, 32'hFFFF_FFFF, 4'hF, OKAY);
+    read_expect(INPUT_MODE, 32'd1, OKAY);
+    check_wires();
+    if (input_mode !== 1'b1) fail("input_mode not set by a write of 1");
+    write_expect(INPUT_MODE, 32'hFFFF_FFFE, 4'hF, OKAY);
+    read_expect(INPUT_MODE, 32'd0, OKAY);
+    write_expect(INPUT_MODE, 32'h0000_0001, 4'hE, OKAY);
+    read_expect(INPUT_MODE, 32'd0, OKAY);
+    write_expect(INPUT_MODE, 32'h0000_0001, 4'h1, OKAY);
+    read_expect(INPUT_MODE, 32'd1, OKAY);
+    apply_reset(2);
+    @(negedge clk);
+    if (input_mode !== 1'b0) fail("input_mode not cleared by reset");
+    read_expect(INPUT_MODE, 32'd0, OKAY);
+    check_wires();
+  endtask
+
   // every crossing counts past 65535 within one gate
   task automatic test_rate_saturation();
     et_low  = 0;
@@ -2315,8 +2385,12 @@ module eb_regs_tb;
     $display("bunch-position table done at cycle %0d", cycle);
     test_reset_in_transfer();
     $display("reset in transfer done at cycle %0d", cycle);
+    test_input_mode();
+    $display("input mode done at cycle %0d", cycle);
     test_rate_meters();
     $display("rate meters done at cycle %0d", cycle);
+    test_rate_oversampled();
+    $display("oversampled rate meters done at cycle %0d", cycle);
     if (!$test$plusargs("short")) begin
       test_rate_saturation();
       $display("rate saturation done at cycle %0d", cycle);

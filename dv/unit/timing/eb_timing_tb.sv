@@ -34,6 +34,7 @@ module eb_timing_tb;
   logic [          6:0] ro_latency = 7'd40;
   logic                 ro_zs = 1'b0;
   logic [         23:0] set_limits = 24'd0;
+  logic                 input_mode = 1'b0;
   logic                 bp_req_valid = 1'b0;
   logic                 bp_req_write = 1'b0;
   logic [          6:0] bp_req_addr = 7'd0;
@@ -90,6 +91,7 @@ module eb_timing_tb;
       .ro_latency         (ro_latency),
       .ro_zs              (ro_zs),
       .set_limits         (set_limits),
+      .input_mode         (input_mode),
       .bp_req_valid       (bp_req_valid),
       .bp_req_ready       (bp_req_ready),
       .bp_req_write       (bp_req_write),
@@ -159,6 +161,8 @@ module eb_timing_tb;
   bit               m_settled;
   bit               m_sets_on;
   logic    [  23:0] m_limits;
+  bit               m_mode;
+  bit               m_oversampled;
   bit               m_written;
   int               m_disruption;
   bit      [4095:0] m_active;
@@ -199,6 +203,9 @@ module eb_timing_tb;
   int wrapped_trains;
   int restart_limits;
   int restart_pattern;
+  int mode_sets;
+  int mode_clears;
+  int oversampled_crossings;
   int quiet_pattern_commits;
   int quiet_limits_commits;
   int first_bcr_from_ram;
@@ -249,6 +256,8 @@ module eb_timing_tb;
     m_settled = 0;
     m_sets_on = 0;
     m_limits = '0;
+    m_mode = 0;
+    m_oversampled = 0;
     m_written = 0;
     m_disruption = REASON_RESET;
     m_active = '0;
@@ -374,6 +383,13 @@ module eb_timing_tb;
       if (from_ram) first_bcr_from_ram++;
       limits_change = commit && (set_limits != m_limits);
       if (commit) m_limits = set_limits;
+      if (commit && (input_mode != m_mode)) begin
+        if (input_mode) mode_sets++;
+        else mode_clears++;
+      end
+      if (commit) m_mode = input_mode;
+      m_oversampled = m_mode;
+      if (m_oversampled) oversampled_crossings++;
       empty_now = m_active[m_crossing];
       if (!empty_now && m_crossing == 0 && m_position > 0) wrapped_trains++;
       m_position = empty_now ? 0 : ((m_position >= 255) ? 255 : m_position + 1);
@@ -471,6 +487,8 @@ module eb_timing_tb;
               "settled %0d exp %0d (position %0d)", tag[`EB_TAG_SETTLED], m_settled, m_position));
         check(tag[`EB_TAG_SETS_ON] == m_sets_on, $sformatf(
               "sets on %0d exp %0d", tag[`EB_TAG_SETS_ON], m_sets_on));
+        check(tag[`EB_TAG_OVERSAMPLED] == m_oversampled, $sformatf(
+              "oversampled %0d exp %0d", tag[`EB_TAG_OVERSAMPLED], m_oversampled));
         check(synchronized == m_sync, "synchronized");
         check(phase_error == m_phase_error, "phase error pulse");
         check(crossing_error == m_crossing_error, "crossing error pulse");
@@ -719,6 +737,7 @@ module eb_timing_tb;
     do_reset(cycles_low);
     orbit_length = 12'(random_last());
     set_limits   = random_limits();
+    input_mode   = 1'($urandom_range(0, 1));
     cycles($urandom_range(0, 40));
     strobe(0, 0, 0, 0, 1);
     if ($urandom_range(0, 2) == 0) cycles(260 + $urandom_range(4000, 5000));
@@ -1053,6 +1072,33 @@ module eb_timing_tb;
       end
     end
 
+    // Input mode. The commit requested in crossing 20 switches the tag at
+    // crossing 0 of the next orbit and not before, a shadow change alone
+    // does nothing, and a reset clears the active mode while the shadow
+    // input still holds 1.
+    input_mode = 1'b1;
+    wait_state(20, 3);
+    check(tag[`EB_TAG_OVERSAMPLED] == 1'b0, "mode before its commit");
+    strobe(0, 0, 0, 0, 1);
+    wait_state(39, 14);
+    check(commit_pending && tag[`EB_TAG_OVERSAMPLED] == 1'b0,
+          "mode in the last crossing before the commit");
+    @(negedge clk);
+    check(tag[`EB_TAG_COMMIT] && tag[`EB_TAG_CROSSING] == 12'd0 && tag[`EB_TAG_PHASE] == 4'd0 &&
+            tag[`EB_TAG_OVERSAMPLED] == 1'b1, "mode at the commit crossing");
+    input_mode = 1'b0;
+    repeat (3 * 40 * 15) begin
+      @(negedge clk);
+      check(tag[`EB_TAG_OVERSAMPLED] == 1'b1, "mode held after the commit");
+    end
+    input_mode = 1'b1;
+    do_reset(2);
+    repeat (400) begin
+      check(tag[`EB_TAG_OVERSAMPLED] == 1'b0, "mode after reset");
+      @(negedge clk);
+    end
+    input_mode = 1'b0;
+
     // A first BCR in phase 0 of a crossing 0 that the count reached itself,
     // so the empty bit of the crossing it ends comes from the RAM output.
     // Crossing 0 is filled after an empty crossing 39 the first time, and
@@ -1082,12 +1128,14 @@ module eb_timing_tb;
       ))
         0, 1: begin
           set_limits = random_limits();
+          input_mode = 1'($urandom_range(0, 1));
           wait_inside_orbit(3);
           commit_and_wait();
         end
         // a read of the pattern does not make a pattern commit
         2: begin
           if ($urandom_range(0, 1) == 1) set_limits = m_limits;
+          if ($urandom_range(0, 1) == 1) input_mode = !input_mode;
           if ($urandom_range(0, 1) == 1) bp_read($urandom_range(0, 127));
           commit_and_wait();
         end
@@ -1145,6 +1193,9 @@ module eb_timing_tb;
         restart_limits > 0 && restart_pattern > 0 && quiet_pattern_commits > 0 &&
           quiet_limits_commits > 0 && first_bcr_from_ram == 2,
         "set map cases reached");
+    $display("input mode set by %0d commits, cleared by %0d, %0d oversampled crossings", mode_sets,
+             mode_clears, oversampled_crossings);
+    check(mode_sets >= 3 && mode_clears >= 3 && oversampled_crossings > 1000, "mode cases reached");
 
     $display("commits %0d, accepts %0d (test pulse %0d), test pulses %0d, empty cycles %0d",
              commits_seen, accepts_seen, test_pulse_accepts, fires_seen, empty_cycles);
