@@ -151,8 +151,8 @@ module eb_timing_set_checker (
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
       committed_reg <= '0;
-      in_force_reg  <= '0;
-      written_reg   <= 1'b0;
+      in_force_reg <= '0;
+      written_reg <= 1'b0;
       mode_committed_reg <= 1'b0;
       mode_in_force_reg <= 1'b0;
     end else begin

@@ -301,8 +301,11 @@ module eb_frame_tb #(
         for (int e = 0; e < 15; e++)
         if (jets[15*j+e] != want[e])
           fail($sformatf(
-               "reference sum %0d of element %0d is not the example's %0d", jets[15*j+e], 15 * j + e,
-               want[e]));
+               "reference sum %0d of element %0d is not the example's %0d",
+               jets[15*j+e],
+               15 * j + e,
+               want[e]
+               ));
       end
     end
 

@@ -1084,8 +1084,10 @@ module eb_timing_tb;
     check(commit_pending && tag[`EB_TAG_OVERSAMPLED] == 1'b0,
           "mode in the last crossing before the commit");
     @(negedge clk);
-    check(tag[`EB_TAG_COMMIT] && tag[`EB_TAG_CROSSING] == 12'd0 && tag[`EB_TAG_PHASE] == 4'd0 &&
-            tag[`EB_TAG_OVERSAMPLED] == 1'b1, "mode at the commit crossing");
+    check(
+        tag[`EB_TAG_COMMIT] && tag[`EB_TAG_CROSSING] == 12'd0 && tag[`EB_TAG_PHASE] == 4'd0 &&
+            tag[`EB_TAG_OVERSAMPLED] == 1'b1,
+        "mode at the commit crossing");
     input_mode = 1'b0;
     repeat (3 * 40 * 15) begin
       @(negedge clk);
