@@ -12,6 +12,7 @@ module eb_frame_formal #(
     input logic                                                     empty,
     input logic                                                     commit,
     input logic                                                     test_pulse,
+    input logic                                                     oversampled,
     input logic [                          NUM_SLICES*`EB_ET_W-1:0] tower_et,
     input logic [                        NUM_SLICES*`EB_LANE_W-1:0] result_word,
     input logic [NUM_SLICES*`EB_CHANNELS_PER_SLICE/4*`EB_JET_W-1:0] jet_element,
@@ -69,6 +70,7 @@ module eb_frame_formal #(
   logic empty_reg;
   logic commit_reg;
   logic test_pulse_reg;
+  logic oversampled_reg;
   logic new_crossing;
   logic [`EB_TAG_W-1:0] tag_0;
   logic [`EB_TAG_W-1:0] tag_79;
@@ -109,6 +111,7 @@ module eb_frame_formal #(
       empty_reg      <= 1'b0;
       commit_reg     <= 1'b0;
       test_pulse_reg <= 1'b0;
+      oversampled_reg <= 1'b0;
     end else begin
       if (new_crossing) begin
         crossing_reg   <= (bcr || orbit_wrap) ? '0 : crossing_reg + 1'b1;
@@ -116,6 +119,7 @@ module eb_frame_formal #(
         empty_reg      <= empty;
         commit_reg     <= commit;
         test_pulse_reg <= test_pulse;
+        oversampled_reg <= oversampled;
       end
       if (bcr) sync_reg <= 1'b1;
     end
@@ -131,6 +135,7 @@ module eb_frame_formal #(
       tag_79[`EB_TAG_ORBIT_START] = crossing_reg == '0;
       tag_79[`EB_TAG_COMMIT] = commit_reg;
       tag_79[`EB_TAG_TEST_PULSE] = test_pulse_reg;
+      tag_79[`EB_TAG_OVERSAMPLED] = oversampled_reg;
       tag_79[`EB_TAG_SYNC] = sync_reg;
       tag_79[`EB_TAG_VALID] = 1'b1;
     end
@@ -313,6 +318,7 @@ module eb_frame_formal #(
   logic checking_valid_reg;
   logic [ET_W-1:0] expected_et_reg;
   logic [2:0] expected_flags_reg;
+  logic expected_mode_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -322,6 +328,7 @@ module eb_frame_formal #(
       checking_valid_reg <= frame_valid;
       expected_et_reg <= et_reg[frame_bank];
       expected_flags_reg <= flags_reg[frame_bank];
+      expected_mode_reg <= tag_105[`EB_TAG_OVERSAMPLED];
     end else if (word == LAST_PHASE) begin
       checking_reg <= 1'b0;
     end
@@ -346,6 +353,7 @@ module eb_frame_formal #(
     if (int'(word) == `EB_PAYLOAD_WORDS) begin
       expected_mask[7:0] = 8'hFF;
       expected_bits[7:5] = checking_valid_reg ? expected_flags_reg : 3'b000;
+      expected_bits[4] = checking_valid_reg && expected_mode_reg;
     end
   end
 
@@ -505,6 +513,7 @@ module eb_frame_formal #(
     end
     latched_mask[7:0] = 8'hFF;
     latched_bits[7:5] = checking_valid_reg ? expected_flags_reg : 3'b000;
+    latched_bits[4] = checking_valid_reg && expected_mode_reg;
     shifted_mask = latched_mask << (WORD_W * (int'(word) - 1));
     shifted_bits = latched_bits << (WORD_W * (int'(word) - 1));
   end
@@ -530,7 +539,7 @@ module eb_frame_formal #(
       h_checking : assert (!checking_reg || !checking_valid_reg || (gather_valid_reg && sync_reg));
       h_generator :
       assert (gather_valid_reg || (phase_reg == '0 && crossing_reg == '0 && index_reg == '0 &&
-          !sync_reg && !empty_reg && !commit_reg && !test_pulse_reg));
+          !sync_reg && !empty_reg && !commit_reg && !test_pulse_reg && !oversampled_reg));
       h_framing : assert (!(m_lane_sof || checking_reg) || design_framing);
       h_lane_payload :
       assert (!checking_reg || word == '0 || word == LAST_PHASE ||
@@ -546,6 +555,8 @@ module eb_frame_formal #(
       cover (header && frame_valid && tag_105[`EB_TAG_INDEX] >= 12'd3 && et_reg[frame_bank] != '0);
       c_payload_checked :
       cover (checking_reg && checking_valid_reg && word == 4'd13 && expected_flags_reg != '0);
+      c_mode_flag_checked :
+      cover (checking_reg && checking_valid_reg && word == 4'd13 && expected_mode_reg);
     end
   end
 
