@@ -37,6 +37,7 @@
 #define A_TABLE_ADDR 0x0080
 #define A_TABLE_DATA 0x0084
 #define A_SET_LIMITS 0x0088
+#define A_INPUT_MODE 0x008C
 #define A_LEARN_MASK 0x00A0
 #define A_PATTERN 0x1000
 #define A_RATE 0x3000
@@ -50,6 +51,14 @@
 #define POSITION_MAX 255
 #define NO_BCR (INT64_MAX / 4)
 #define PASS_EITHER 2
+
+/* Oversampled mode: time word fields */
+#define INPUT_MODE_FIELDS 0x00000001u
+#define TIME_LIMIT 8
+#define TIME_TIMED 5
+#define TIME_FIELD 0x3FF
+#define EVENT_VERSION 0x03
+#define HEADER1_MODE 30
 
 enum {
     G_ORBIT_LENGTH,
@@ -113,6 +122,7 @@ typedef struct {
     uint32_t channel[MAX_CHANNELS][16];
     uint32_t pattern[128];
     uint32_t set_limits;
+    uint32_t input_mode;
     uint32_t set_coef[MAX_CHANNELS][SETS][SET_WORDS];
     uint8_t load_armed[MAX_CHANNELS];
     uint8_t install_armed[MAX_CHANNELS];
@@ -153,6 +163,7 @@ typedef struct {
     int set;
     int settled;
     int sets_on;
+    int oversampled;
     int processed;
     int resulted;
     int free_results;
@@ -194,6 +205,7 @@ typedef struct {
     int zs;
     int64_t central;
     int set;
+    int oversampled;
     int data_lost_required;
     uint16_t *expect;
     uint8_t *pass;
@@ -465,6 +477,23 @@ void eb_model_fir(const int32_t *coef, int drop, const int32_t *d, int n, int64_
     }
 }
 
+/* Time estimate of the oversampled mode, from a = y'[n-1], b = y[n] and c = y'[n] */
+int eb_model_subtime(int32_t a, int32_t b, int32_t c, int *t) {
+    int64_t n = (int64_t)c - a;
+    int64_t d = 2 * (int64_t)b - a - c;
+    *t = 0;
+    if (d <= 0) return 0;
+    int64_t magnitude = (8 * (n < 0 ? -n : n) + d) / (2 * d);
+    if (magnitude > TIME_LIMIT) magnitude = TIME_LIMIT;
+    *t = (int)(n < 0 ? -magnitude : magnitude);
+    return 1;
+}
+
+/* Every channel of an odd slice is the partner of the channel 15 below it */
+static int is_partner(int g) {
+    return (g / PHASES) & 1;
+}
+
 /* Configuration */
 static void config_defaults(eb_model *m, config_t *c) {
     memset(c, 0, sizeof *c);
@@ -674,7 +703,8 @@ static void build_frame(eb_model *m, const crossing_t *r, uint16_t words[][FRAME
         uint32_t sum = 0;
         int saturated = 0;
         for (int i = 0; i < 4; i++) {
-            uint16_t tower = r->tower[4 * k + i];
+            int g = 4 * k + i;
+            uint16_t tower = (r->oversampled && is_partner(g)) ? 0 : r->tower[g];
             sum += tower;
             if (tower == 1023) saturated = 1;
         }
@@ -697,7 +727,9 @@ static void build_frame(eb_model *m, const crossing_t *r, uint16_t words[][FRAME
                 if (((result >> 10) & 1) && ((result >> 13) & 1)) any_sat = 1;
                 if ((result >> 10) & 1) any_id = 1;
             }
-            pack_bits(&p, (uint32_t)((any_mid << 7) | (any_sat << 6) | (any_id << 5)), 8);
+            pack_bits(&p, (uint32_t)((any_mid << 7) | (any_sat << 6) | (any_id << 5) |
+                                     (r->oversampled << 4)),
+                      8);
         }
         words[t][14] = eb_model_crc16(words[t], 14);
     }
@@ -735,6 +767,45 @@ static int64_t history(const eb_model *m, int64_t seq, int back, int g) {
     int64_t x = seq - back;
     if (seq > m->first_bcr_seq && x <= m->first_bcr_seq && g % PHASES >= m->first_bcr_slots) x--;
     return x;
+}
+
+/* Time word of partner g in oversampled crossing n, formed after the primary's result of n.
+ * h[i] is the partner's own crossing i steps back from n + 3. */
+static void partner_result(eb_model *m, crossing_t *rn, const crossing_t *const *h, int g, int mid,
+                           int final_veto) {
+    int primary = g - PHASES;
+    uint16_t primary_result = rn->result[primary];
+    int candidate = ((primary_result >> 10) & 1) && !mid;
+    int id = 0;
+
+    /* the primary's identification and the y values the estimate reads decide the word */
+    rn->result_free[g] =
+        (uint8_t)(h[4]->y_free[g] | rn->y_free[g] | rn->y_free[primary] | rn->result_free[primary]);
+    bunch_result(m, rn->seq, g, candidate, final_veto);
+    if (m->final_veto[g] == 0 && candidate) {
+        id = 1;
+        m->final_veto[g] = final_veto;
+    } else if (m->final_veto[g] > 0) {
+        m->final_veto[g]--;
+    }
+
+    int32_t a = h[4]->y[g], b = rn->y[primary], c = rn->y[g];
+    int late_saturated = 0;
+    for (int i = 1; i < 7; i++) late_saturated |= h[i]->satsample[g];
+    int clipped = a == 0 || a == 65535 || b == 0 || b == 65535 || c == 0 || c == 65535;
+    int same_set = h[4]->set == rn->set;
+    int same_corr = h[4]->corr_on[g] == rn->corr_on[primary] && rn->corr_on[primary] == rn->corr_on[g];
+    int t = 0;
+    int timed = id && !((primary_result >> 13) & 1) && !late_saturated && !clipped && same_set &&
+                same_corr && eb_model_subtime(a, b, c, &t);
+    if (!timed) t = 0;
+
+    uint16_t word = (uint16_t)(((uint32_t)t & 0x1F) | (timed << TIME_TIMED) | (id << 10) |
+                               (mid << 14));
+    rn->peak[g] = 0;
+    rn->result[g] = word;
+    rn->tower[g] = word & TIME_FIELD;
+    if (id && rn->sync) m->stat[EB_STAT_IDS]++;
 }
 
 /* Slice processing of crossing seq, run at the start of crossing seq + 2. A channel without a
@@ -887,6 +958,10 @@ static void process_crossing(eb_model *m, int64_t seq) {
         int candidate = (int)((table >> index) & 1) && !mid;
         int id = 0;
         rn->result_free[g] = (uint8_t)(h[4]->y_free[g] | rn->y_free[g] | h[2]->y_free[g]);
+        if (rn->oversampled && is_partner(g)) {
+            partner_result(m, rn, h, g, mid, final_veto);
+            continue;
+        }
         bunch_result(m, n, g, candidate, final_veto);
         if (m->final_veto[g] == 0 && candidate) {
             id = 1;
@@ -944,6 +1019,7 @@ static void take_accept(eb_model *m, int test_pulse) {
     {
         const crossing_t *central = record_if(m, a->central);
         a->set = central ? central->set : 0;
+        a->oversampled = central ? central->oversampled : 0;
     }
     a->status = ACC_PENDING;
     a->run = -1;
@@ -1104,6 +1180,7 @@ static void start_crossing(eb_model *m) {
     {
         const config_t *c = config_at(m, m->seq);
         r->empty = (int)((c->pattern[(m->crossing >> 5) & 127] >> (m->crossing & 31)) & 1);
+        r->oversampled = (int)(c->input_mode & 1);
         crossing_sets(m, r, c);
     }
     tp_crossing_start(m, r);
@@ -1482,6 +1559,7 @@ typedef enum {
     R_LEARN_MASK,
     R_BUNCH,
     R_SET_LIMITS,
+    R_INPUT_MODE,
     R_SET_COEF
 } reg_kind;
 
@@ -1518,6 +1596,7 @@ static reg_t decode(const eb_model *m, uint32_t addr) {
     case A_TABLE_ADDR: r.kind = R_TABLE_ADDR; return r;
     case A_TABLE_DATA: r.kind = R_TABLE_DATA; return r;
     case A_SET_LIMITS: r.kind = R_SET_LIMITS; return r;
+    case A_INPUT_MODE: r.kind = R_INPUT_MODE; return r;
     default: break;
     }
     /* set k of a channel at word 4k to 4k+2; words 0 to 3, word 4k+3 and slot 15 answer SLVERR */
@@ -1740,6 +1819,10 @@ int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb) {
         check_holdoff(m, addr, "SET_LIMITS");
         m->shadow.set_limits = ((m->shadow.set_limits & ~bytes) | (data & bytes)) & SET_LIMITS_FIELDS;
         return EB_MODEL_OKAY;
+    case R_INPUT_MODE:
+        check_holdoff(m, addr, "INPUT_MODE");
+        m->shadow.input_mode = ((m->shadow.input_mode & ~bytes) | (data & bytes)) & INPUT_MODE_FIELDS;
+        return EB_MODEL_OKAY;
     case R_SET_COEF: {
         uint32_t *reg = &m->shadow.set_coef[r.index][r.word / 4][r.word % 4];
         check_holdoff(m, addr, "a set coefficient register");
@@ -1868,6 +1951,7 @@ int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
         break;
     case R_CHANNEL: *data = m->shadow.channel[r.index][r.word]; break;
     case R_SET_LIMITS: *data = m->shadow.set_limits; break;
+    case R_INPUT_MODE: *data = m->shadow.input_mode; break;
     case R_SET_COEF: *data = m->shadow.set_coef[r.index][r.word / 4][r.word % 4]; break;
     case R_CH_STATUS: {
         const config_t *c = config_at(m, m->seq);
@@ -2334,7 +2418,8 @@ static void bunch_boundary(eb_model *m, int64_t seq) {
             setup[g] = a[W_COEF01] != c[W_COEF01] || a[W_COEF23] != c[W_COEF23] ||
                        a[W_COEF4] != c[W_COEF4] || (a[W_ALIGN] & 15) != (c[W_ALIGN] & 15) ||
                        a[W_PED_CONFIG] != c[W_PED_CONFIG] || now->load_armed[g] ||
-                       memcmp(old->set_coef[g], now->set_coef[g], sizeof old->set_coef[g]) != 0;
+                       memcmp(old->set_coef[g], now->set_coef[g], sizeof old->set_coef[g]) != 0 ||
+                       (is_partner(g) && old->input_mode != now->input_mode);
         }
     }
     if (renumber) {
@@ -2485,6 +2570,12 @@ static void result_free_late(eb_model *m, int64_t x, int g) {
         if (r->seq != n || !r->resulted || r->result_free[g]) continue;
         r->result_free[g] = 1;
         bunch_result(m, n, g, 1, (int)(config_at(m, n)->global[G_VETO] & 15));
+        /* the partner's time word copies the primary's identification */
+        if (r->oversampled && !is_partner(g) && g + PHASES < m->channels &&
+            !r->result_free[g + PHASES]) {
+            r->result_free[g + PHASES] = 1;
+            bunch_result(m, n, g + PHASES, 1, (int)(config_at(m, n)->global[G_VETO] & 15));
+        }
         for (int i = 0; i < m->frame_count; i++) {
             frame_t *f = &m->frames[(m->frame_head + i) % FRAME_RING];
             if (f->start == r->t0 + 105) f->free = 1;
@@ -2988,7 +3079,7 @@ static int check_event(eb_model *m, const uint64_t *beats, int count) {
                  (unsigned long long)b0);
         return 1;
     }
-    if ((b0 >> 56) != 0xEB || ((b0 >> 48) & 0xFF) != 0x02 || ((b0 >> 12) & 0xF)) {
+    if ((b0 >> 56) != 0xEB || ((b0 >> 48) & 0xFF) != EVENT_VERSION || ((b0 >> 12) & 0xF)) {
         mismatch(m, "event header beat 0 %016llx has a wrong marker, version or zero field",
                  (unsigned long long)b0);
         errors++;
@@ -3117,6 +3208,7 @@ static int check_event(eb_model *m, const uint64_t *beats, int count) {
     uint64_t expect1 = ((uint64_t)m->channels << 56) | ((uint64_t)a->window << 53) |
                        ((uint64_t)a->pre << 50) | ((uint64_t)a->zs << 49) |
                        ((uint64_t)a->latency << 40) | ((uint64_t)expected_flags << 32) |
+                       ((uint64_t)(empty ? 0 : a->oversampled) << HEADER1_MODE) |
                        ((uint64_t)(empty ? 0 : a->set) << 28) |
                        ((uint64_t)(empty ? 0 : (a->central & 0xFFF)) << 16);
     if (b1 != expect1) {
@@ -3268,6 +3360,11 @@ int eb_model_position_of(eb_model *m, int64_t seq) {
 int eb_model_set_of(eb_model *m, int64_t seq) {
     const crossing_t *r = record_if(m, seq);
     return r ? r->set : -1;
+}
+
+int eb_model_oversampled_of(eb_model *m, int64_t seq) {
+    const crossing_t *r = record_if(m, seq);
+    return r ? r->oversampled : -1;
 }
 
 int eb_model_settled_of(eb_model *m, int64_t seq) {
@@ -3891,7 +3988,9 @@ static void rate_crossing(eb_model *m) {
         uint32_t *hits = st->rate_hits[(uint64_t)k & (RATE_HISTORY - 1)];
         uint8_t *free_marks = st->rate_free[(uint64_t)k & (RATE_HISTORY - 1)];
         for (int g = 0; g < m->channels; g++) {
-            hits[g] = (k > 0 ? before[g] : 0) + (r->tower[g] >= threshold && !no_sample(m, k, g));
+            int counted = r->tower[g] >= threshold && !no_sample(m, k, g) &&
+                          !(r->oversampled && is_partner(g));
+            hits[g] = (k > 0 ? before[g] : 0) + (uint32_t)counted;
             free_marks[g] = r->result_free[g];
             st->rate_free_marks += r->result_free[g];
         }

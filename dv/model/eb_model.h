@@ -142,6 +142,8 @@ int eb_model_valid_of(eb_model *m, int64_t seq);
 int eb_model_position_of(eb_model *m, int64_t seq);
 int eb_model_set_of(eb_model *m, int64_t seq);
 int eb_model_settled_of(eb_model *m, int64_t seq);
+/* Mode of crossing seq (1 oversampled), -1 when not known */
+int eb_model_oversampled_of(eb_model *m, int64_t seq);
 
 /* Status registers and busy, checked once eb_model_status_enable turns them on.
  * eb_model_read_value gives the data of the read just reported by eb_model_read. PED_VALUE,
@@ -195,6 +197,10 @@ int eb_model_learn_dump(eb_model *m, const char *path);
 void eb_model_fir(const int32_t *coef, int drop, const int32_t *d, int n, int64_t *sum,
                   int32_t *y);
 uint16_t eb_model_crc16(const uint16_t *words, int n);
+/* Time estimate from a = y'[n-1], b = y[n] and c = y'[n]: returns 1 when D = 2b - a - c > 0 and
+ * sets t (-8 to 8), else returns 0 with t = 0. The timed conditions other than D > 0 are not
+ * looked at. */
+int eb_model_subtime(int32_t a, int32_t b, int32_t c, int *t);
 
 #ifdef __cplusplus
 }
