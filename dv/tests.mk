@@ -114,6 +114,12 @@ $(BUILD)/test/sets_crosscheck/result: dv/scripts/sets_crosscheck.py dv/model/eb_
 	@dv/scripts/run_check.sh --name sets_crosscheck --dir $(@D) --pass-line -- \
 	  $(PYTHON) dv/scripts/sets_crosscheck.py --build-dir $(BUILD)/sets_crosscheck
 
+# the model's time estimate against the floating-point parabola vertex in NumPy
+TESTS += subtime_crosscheck
+$(BUILD)/test/subtime_crosscheck/result: dv/scripts/subtime_crosscheck.py dv/model/eb_model.c FORCE
+	@dv/scripts/run_check.sh --name subtime_crosscheck --dir $(@D) --pass-line -- \
+	  $(PYTHON) dv/scripts/subtime_crosscheck.py --build-dir $(BUILD)/subtime_crosscheck
+
 # the learned table of bunch_learn against the NumPy learning of dv/scripts/learn_crosscheck.py,
 # from the dump that the model writes where EB_LEARN_DUMP points
 LEARN_DUMP := $(BUILD)/test/learn_crosscheck/learn_dump.txt
