@@ -3988,11 +3988,11 @@ static void rate_crossing(eb_model *m) {
         uint32_t *hits = st->rate_hits[(uint64_t)k & (RATE_HISTORY - 1)];
         uint8_t *free_marks = st->rate_free[(uint64_t)k & (RATE_HISTORY - 1)];
         for (int g = 0; g < m->channels; g++) {
-            int counted = r->tower[g] >= threshold && !no_sample(m, k, g) &&
-                          !(r->oversampled && is_partner(g));
+            int silent = r->oversampled && is_partner(g);
+            int counted = r->tower[g] >= threshold && !no_sample(m, k, g) && !silent;
             hits[g] = (k > 0 ? before[g] : 0) + (uint32_t)counted;
-            free_marks[g] = r->result_free[g];
-            st->rate_free_marks += r->result_free[g];
+            free_marks[g] = r->result_free[g] && !silent;
+            st->rate_free_marks += free_marks[g];
         }
         st->rate_counted = k + 1;
     }
@@ -4000,7 +4000,10 @@ static void rate_crossing(eb_model *m) {
 
 static void status_result_free(eb_model *m, int64_t seq, int channel) {
     struct status_state *st = m->status;
+    const crossing_t *r = record_if(m, seq);
     if (seq < 0) return;
+    /* partner meters count nothing in oversampled crossings, whatever the time word */
+    if (r && r->oversampled && is_partner(channel)) return;
     st->rate_free[(uint64_t)seq & (RATE_HISTORY - 1)][channel] = 1;
     st->rate_free_marks++;
 }
