@@ -5,6 +5,7 @@ typedef class eb_frontend;
 class eb_pulse;
   int     channel;
   longint start;  // pulse table steps after the start of front-end crossing 0
+  longint peak;  // time of the maximum, same scale
   int     amplitude;
 
   function new(int channel, longint start, int amplitude);
@@ -51,7 +52,7 @@ class eb_lane_driver;
 
   function int signal(eb_frontend fe, int c, longint n);
     int value = pedestal[c] + fe.noise_sample();
-    longint now = n * fe.steps_per_crossing;
+    longint now = n * fe.steps_per_crossing + fe.sample_offset(lane);
     if (fe.knobs.train_on) value += fe.train_offset(15 * lane + c);
     for (int i = active[c].size() - 1; i >= 0; i--) begin
       longint t = now - active[c][i].start;
@@ -95,8 +96,19 @@ class eb_lane_driver;
   endfunction
 endclass
 
+// With oversampled set, lane 2p+1 carries the late samples of lane 2p: word (n, c) of the odd
+// lane is the signal of primary channel 30p+c taken half a crossing after the on-time sample of
+// crossing n - late_delay, with the noise and pedestal of partner channel 30p+15+c. Pulses go to
+// primaries only, so add_pulse and random_pulses put nothing on a partner channel, while
+// set_sample still overrides any word. Each lane has its own skew (lanes[s].skew, 0 to 15
+// cycles). Every pulse in the log keeps its true maximum in pulse-table steps (eb_pulse.peak),
+// and crossing n samples at n * steps_per_crossing on the same scale.
 class eb_frontend;
   eb_knobs       knobs;
+  bit            oversampled;
+  int            late_delay;
+  bit            paired;
+  int            peak_steps;
   int            phase;
   int            crossing;
   longint        seq;
@@ -156,6 +168,8 @@ class eb_frontend;
     if (fd == 0) return 0;
     for (int i = 0; i < entries; i++) if ($fscanf(fd, "%h", shape[i]) != 1) return 0;
     $fclose(fd);
+    peak_steps = 0;
+    foreach (shape[i]) if (shape[i] > shape[peak_steps]) peak_steps = i;
     noise = new[65536];
     fd = $fopen({knobs.pulse_dir, "/noise.hex"}, "r");
     if (fd == 0) return 0;
@@ -205,8 +219,37 @@ class eb_frontend;
     foreach (lanes[s]) lanes[s].clear();
   endfunction
 
+  // Lane pairs
+  function bit partner_lane(int s);
+    return oversampled && s % 2 == 1;
+  endfunction
+
+  function bit partner_channel(int g);
+    return partner_lane(g / 15);
+  endfunction
+
+  // sampling instant of a lane relative to its crossing, in pulse-table steps
+  function longint sample_offset(int s);
+    if (!partner_lane(s)) return 0;
+    return longint'(steps_per_crossing / 2) - longint'(late_delay) * steps_per_crossing;
+  endfunction
+
+  // When the mode changes, the odd lanes drop what they carried. A late lane starts with the
+  // pulses of its primary that are still running.
+  function void pair_lanes();
+    paired = oversampled;
+    for (int s = 1; s < lanes.size(); s += 2) begin
+      foreach (lanes[s].active[c]) begin
+        lanes[s].active[c].delete();
+        lanes[s].last_pulse[c] = -1000;
+        if (oversampled) lanes[s].active[c] = lanes[s-1].active[c];
+      end
+    end
+  endfunction
+
   // state for the next edge
   function void step();
+    if (oversampled != paired) pair_lanes();
     if (!running) begin
       running = 1;
       phase = 0;
@@ -234,9 +277,15 @@ class eb_frontend;
   endfunction
 
   function void add_pulse(int g, longint pulse_seq, int offset_steps, int amplitude);
-    eb_pulse p = new(g, pulse_seq * steps_per_crossing + offset_steps, amplitude);
-    lanes[g/15].active[g%15].push_back(p);
-    lanes[g/15].last_pulse[g%15] = pulse_seq;
+    eb_pulse p;
+    int s = g / 15;
+    int c = g % 15;
+    if (partner_channel(g)) return;
+    p = new(g, pulse_seq * steps_per_crossing + offset_steps, amplitude);
+    p.peak = p.start + longint'(peak_steps);
+    lanes[s].active[c].push_back(p);
+    lanes[s].last_pulse[c] = pulse_seq;
+    if (oversampled && s + 1 < lanes.size()) lanes[s+1].active[c].push_back(p);
     if (knobs.pulse_log) log.push_back(p);
   endfunction
 
@@ -273,6 +322,7 @@ class eb_frontend;
   function void random_pulses();
     if (knobs.pulse_per_mille == 0) return;
     foreach (lanes[s]) begin
+      if (partner_lane(s)) continue;
       for (int c = 0; c < 15; c++) begin
         if ($urandom_range(0, 999) >= knobs.pulse_per_mille) continue;
         if (lanes[s].last_pulse[c] + knobs.pulse_isolation > seq + 1) continue;
