@@ -91,6 +91,7 @@ TOP_TESTS += bunch_learn bunch_renumber bunch_length bunch_setup bunch_taint bun
 TOP_TESTS += sets_random sets_limits_commit sets_pattern_commit sets_reset_train sets_realign_train
 TOP_TESTS += sets_setup_installed sets_settle_gate sets_ring_overwrite
 TOP_TESTS += sets_first_bcr
+TOP_TESTS += os_random os_saturated os_clip os_d_nonpositive
 
 $(call sim_build, tb_small, tb, $(TB_FILES), -GNUM_SLICES=4)
 $(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)
@@ -136,6 +137,7 @@ $(TARGET_PULSES)/pulse_info.txt: dv/scripts/pulses.py
 
 TARGET_TESTS := latency throughput efficiency_unsat efficiency_sat cycle_counts efficiency_bunch
 TARGET_TESTS += efficiency_sets_unsat efficiency_sets_sat
+TARGET_TESTS += efficiency_os_unsat efficiency_os_sat time_resolution
 $(foreach test,$(TARGET_TESTS),$(call sim_test, $(test)_small, tb_small, +TEST=$(test) $(TARGET_ARGS), $(TARGET_PULSES)/pulse_info.txt))
 $(foreach test,$(TARGET_TESTS),$(call sim_test, $(test)_large, tb_large, +TEST=$(test) $(TARGET_ARGS), $(TARGET_PULSES)/pulse_info.txt))
 test.throughput_small.timeout := 900

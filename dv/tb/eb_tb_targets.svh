@@ -564,12 +564,15 @@ class eb_test_throughput extends eb_target_test;
   endfunction
 endclass
 
-// PF-03 and PF-04: isolated CR-RC^2 pulses on every channel, scored against the right crossing
+// PF-03 and PF-04: isolated CR-RC^2 pulses on every channel, scored against the right crossing.
+// In oversampled mode the pulses go to the primary channels only.
 class eb_test_efficiency extends eb_target_test;
   localparam int FULL_SCALE = 16383;
   localparam int NOISE_SIGMA = 2;
+  localparam bit [15:0] REG_INPUT_MODE = 16'h008C;
 
   bit             saturated;
+  bit             oversampled;
   string          settings_file               = "dv/tests/cases/bcid_settings.txt";
   int             settings[string];
   int             saturation;
@@ -586,7 +589,8 @@ class eb_test_efficiency extends eb_target_test;
 
   function new(eb_env env, string name);
     super.new(env, name);
-    saturated = name == "efficiency_sat";
+    saturated = name == "efficiency_sat" || name == "efficiency_os_sat";
+    oversampled = name == "efficiency_os_unsat" || name == "efficiency_os_sat";
     min_events = 1;
     spacing = saturated ? 20 : 16;
     if (saturated) begin
@@ -602,6 +606,8 @@ class eb_test_efficiency extends eb_target_test;
           "log-uniform 10 sigma to saturation, random phase"
       };
     end
+    if (oversampled)
+      foreach (population_name[i]) population_name[i] = {population_name[i], ", oversampled"};
     void'($value$plusargs("PULSES_MAIN=%d", population_size[0]));
     void'($value$plusargs("PULSES_EXTRA=%d", population_size[1]));
     void'($value$plusargs("BCID_SETTINGS=%s", settings_file));
@@ -714,9 +720,14 @@ class eb_test_efficiency extends eb_target_test;
     pending[g].push_back(p);
   endfunction
 
+  function bit scored_channel(int g);
+    return !oversampled || (g / 15) % 2 == 0;
+  endfunction
+
   function void schedule();
     for (int g = 0; g < channels; g++) begin
       if (population_left[0] + population_left[1] == 0) return;
+      if (!scored_channel(g)) continue;
       if (next_slot[g] <= env.fe.seq + 4) begin
         new_pulse(g, next_slot[g]);
         next_slot[g] += longint'(spacing);
@@ -726,6 +737,7 @@ class eb_test_efficiency extends eb_target_test;
 
   virtual function void frame_seen(longint seq);
     for (int g = 0; g < channels; g++) begin
+      if (!scored_channel(g)) continue;
       if (tower_et[g] != 0) identified[g].push_back(seq);
       while (pending[g].size() != 0 && pending[g][0].window_high <= seq) begin
         score(pending[g].pop_front());
@@ -772,15 +784,18 @@ class eb_test_efficiency extends eb_target_test;
     end
     apply_settings();
     start_observer();
+    env.fe.oversampled = oversampled;
     env.reset(6);
     program_globals();
     env.write(REG_VETO, 32'(settings["veto"]));
     env.write(REG_SAT_CODE, 32'(settings["sat_code"]));
     env.write(REG_DECISION_TABLE, 32'(settings["decision_table"]));
     program_channels();
+    if (oversampled) env.write(REG_INPUT_MODE, 1);
     commit();
     synchronize();
     wait_lock();
+    if (oversampled) require_mode(this);
     run_crossings(knobs.orbit_length + 4);
     check_stop();
 
@@ -850,8 +865,8 @@ class eb_test_efficiency extends eb_target_test;
     end
     $display(
         "%s: %0d pulses scored, one every %0d crossings on each of %0d channels, pedestal %0d, noise sigma %0d counts, saturation at amplitude %0d, pulse table step %0.3f ns, %0d frames decoded, %0d identifications outside every pulse window",
-        name, scored.size(), spacing, channels, knobs.pedestal, NOISE_SIGMA, saturation,
-        1.0 / env.fe.steps_per_ns, frames_decoded, stray_ids);
+        name, scored.size(), spacing, oversampled ? channels / 2 : channels, knobs.pedestal,
+        NOISE_SIGMA, saturation, 1.0 / env.fe.steps_per_ns, frames_decoded, stray_ids);
     for (int population = 0; population < 2; population++) begin
       string rate = percent(good[population], total[population]);
       $display("%s: %s: %s (%0d of %0d)", name, population_name[population], rate,
@@ -1677,6 +1692,113 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
   endfunction
 endclass
 
+// Time of every timed crossing in oversampled mode against the true maximum of its pulse, by
+// sixteenth of a crossing of true phase. No figure is required, so this only prints.
+class eb_test_time_resolution extends eb_test_efficiency;
+  localparam real UNIT_NS = 25.0 / 16.0;
+
+  longint timed_words;
+  longint timed_away;  // timed in a crossing of the window other than the right one
+  longint unknown_words;
+  longint not_time_words;
+  longint bin_count[16];
+  real    bin_sum  [16];
+  real    bin_sum2 [16];
+
+  function new(eb_env env);
+    super.new(env, "time_resolution");
+    oversampled = 1;
+    population_size = '{20000, 0};
+    population_name = '{"uniform 10 sigma to saturation, random phase, oversampled", "none"};
+    void'($value$plusargs("PULSES_MAIN=%d", population_size[0]));
+    population_left = population_size;
+  endfunction
+
+  // The right crossing is the one whose on-time instant is nearest the maximum, so its phase
+  // falls in one of the 16 bins from -8 to +8 units.
+  function void measure(eb_target_pulse p);
+    longint steps = longint'(env.fe.steps_per_crossing);
+    for (longint x = p.window_low; x <= p.window_high; x++) begin
+      int  word = eb_model_result(env.sb.model, x, p.channel + 15);
+      real truth;
+      real error;
+      int  bin;
+      if (word < 0) begin
+        unknown_words++;
+        continue;
+      end
+      if (word[15] || word[13:11] != 0 || word[9:6] != 0) begin
+        not_time_words++;
+        continue;
+      end
+      if (!word[5]) continue;
+      timed_words++;
+      if (x != p.right) begin
+        timed_away++;
+        continue;
+      end
+      truth = real'(p.phase_steps) * 16.0 / real'(steps);
+      error = real'(int'(signed'(word[4:0]))) - truth;
+      bin   = int'((longint'(p.phase_steps) + steps / 2) * 16 / steps);
+      if (bin < 0) bin = 0;
+      if (bin > 15) bin = 15;
+      bin_count[bin]++;
+      bin_sum[bin] += error;
+      bin_sum2[bin] += error * error;
+    end
+  endfunction
+
+  virtual function void frame_seen(longint seq);
+    for (int g = 0; g < channels; g++) begin
+      if (!scored_channel(g)) continue;
+      foreach (pending[g][i]) if (pending[g][i].window_high <= seq) measure(pending[g][i]);
+    end
+    super.frame_seen(seq);
+  endfunction
+
+  virtual function void evaluate();
+    longint total = 0;
+    real    sum = 0.0;
+    real    sum2 = 0.0;
+    $display(
+        "%s: %0d pulses on %0d primaries, %0d timed crossings (%0d in the right crossing, %0d in another of the window), %0d time words no longer in the model",
+        name, scored.size(), channels / 2, timed_words, timed_words - timed_away, timed_away,
+        unknown_words);
+    $display("%s: error of t against the true maximum, by true phase (1 unit = 25/16 ns)", name);
+    $display("  phase (units)  crossings  bias (units)  RMS (units)  bias (ns)  RMS (ns)");
+    for (int b = 0; b < 16; b++) begin
+      real bias = bin_count[b] == 0 ? 0.0 : bin_sum[b] / bin_count[b];
+      real rms = bin_count[b] == 0 ? 0.0 : $sqrt(bin_sum2[b] / bin_count[b]);
+      $display("  %3d to %3d  %9d  %12.3f  %11.3f  %9.3f  %8.3f", b - 8, b - 7, bin_count[b], bias,
+               rms, bias * UNIT_NS, rms * UNIT_NS);
+      total += bin_count[b];
+      sum += bin_sum[b];
+      sum2 += bin_sum2[b];
+    end
+    if (total != 0)
+      $display(
+          "%s: all phases: %0d crossings, bias %0.3f units (%0.3f ns), RMS %0.3f units (%0.3f ns)",
+          name,
+          total,
+          sum / total,
+          sum / total * UNIT_NS,
+          $sqrt(
+              sum2 / total
+          ),
+          $sqrt(
+              sum2 / total
+          ) * UNIT_NS
+      );
+    check_capture();
+    if (failure != "") return;
+    if (not_time_words != 0)
+      failure = $sformatf("%0d partner result words are not time words", not_time_words);
+    else if (total == 0) failure = "no timed crossing measured";
+    else if (scored.size() != population_size[0])
+      failure = $sformatf("%0d pulses scored of %0d", scored.size(), population_size[0]);
+  endfunction
+endclass
+
 function automatic eb_test_base create_target_test(string name, eb_env env);
   eb_test_latency          latency;
   eb_test_throughput       throughput;
@@ -1684,6 +1806,7 @@ function automatic eb_test_base create_target_test(string name, eb_env env);
   eb_test_cycle_counts     cycle_counts;
   eb_test_efficiency_bunch efficiency_bunch;
   eb_test_efficiency_sets  efficiency_sets;
+  eb_test_time_resolution  time_resolution;
   case (name)
     "latency": begin
       latency = new(env);
@@ -1693,9 +1816,13 @@ function automatic eb_test_base create_target_test(string name, eb_env env);
       throughput = new(env);
       return throughput;
     end
-    "efficiency_unsat", "efficiency_sat": begin
+    "efficiency_unsat", "efficiency_sat", "efficiency_os_unsat", "efficiency_os_sat": begin
       efficiency = new(env, name);
       return efficiency;
+    end
+    "time_resolution": begin
+      time_resolution = new(env);
+      return time_resolution;
     end
     "cycle_counts": begin
       cycle_counts = new(env);

@@ -1203,9 +1203,13 @@ function automatic eb_test_base create_test(string name, eb_env env);
         "sets_realign_train":
     return create_sets_test(name, env);
     "efficiency_sets_unsat", "efficiency_sets_sat": return create_target_test(name, env);
+    "efficiency_os_unsat", "efficiency_os_sat", "time_resolution":
+    return create_target_test(name, env);
     "sets_setup_installed", "sets_settle_gate", "sets_ring_overwrite":
     return create_sets_learn_test(name, env);
     "sets_first_bcr": return create_first_bcr_test(name, env);
+    "os_random", "os_saturated", "os_clip", "os_d_nonpositive":
+    return create_oversampled_test(name, env);
     default: return create_cover_test(name, env);
   endcase
 endfunction
