@@ -357,6 +357,9 @@ class eb_test_os extends eb_test_base;
       "untimed for a clipped value": return estimate.untimed_clip;
       "untimed for a value clipped at 0": return estimate.untimed_clip_low;
       "untimed for a value clipped at 65535": return estimate.untimed_clip_high;
+      "untimed for a clipped a": return estimate.untimed_clip_at[0];
+      "untimed for a clipped b": return estimate.untimed_clip_at[1];
+      "untimed for a clipped c": return estimate.untimed_clip_at[2];
       "untimed for D <= 0": return estimate.untimed_d;
       default: return 0;
     endcase
@@ -450,6 +453,9 @@ class eb_test_os_clip extends eb_test_os;
     end
     need["untimed for a value clipped at 0"] = 5;
     need["untimed for a value clipped at 65535"] = 5;
+    need["untimed for a clipped a"] = 3;
+    need["untimed for a clipped b"] = 3;
+    need["untimed for a clipped c"] = 3;
     need["timed"] = 5;
   endfunction
 
