@@ -91,6 +91,7 @@ TOP_TESTS += bunch_learn bunch_renumber bunch_length bunch_setup bunch_taint bun
 TOP_TESTS += sets_random sets_limits_commit sets_pattern_commit sets_reset_train sets_realign_train
 TOP_TESTS += sets_setup_installed sets_settle_gate sets_ring_overwrite
 TOP_TESTS += sets_first_bcr
+TOP_TESTS += os_late_errors os_skew os_set_change os_corr_one os_mode_commit os_reset os_ring_overwrite
 
 $(call sim_build, tb_small, tb, $(TB_FILES), -GNUM_SLICES=4)
 $(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)

@@ -225,5 +225,6 @@ package eb_tb_pkg;
   `include "eb_tb_tests_sets.svh"
   `include "eb_tb_tests_sets_learn.svh"
   `include "eb_tb_tests_first_bcr.svh"
+  `include "eb_tb_tests_os_modes.svh"
 
 endpackage

@@ -1206,6 +1206,9 @@ function automatic eb_test_base create_test(string name, eb_env env);
     "sets_setup_installed", "sets_settle_gate", "sets_ring_overwrite":
     return create_sets_learn_test(name, env);
     "sets_first_bcr": return create_first_bcr_test(name, env);
+    "os_late_errors", "os_skew", "os_set_change", "os_corr_one", "os_mode_commit", "os_reset",
+        "os_ring_overwrite":
+    return create_os_modes_test(name, env);
     default: return create_cover_test(name, env);
   endcase
 endfunction
