@@ -418,8 +418,8 @@ class eb_test_os_late_errors extends eb_test_os;
   endfunction
 
   // mid' of every crossing near the ends of a masked range
-  function void check_edges(int partner, longint edge);
-    for (longint n = edge - 6; n <= edge + 6; n++) begin
+  function void check_edges(int partner, longint middle);
+    for (longint n = middle - 6; n <= middle + 6; n++) begin
       int w = word(n, partner);
       expect_word($sformatf("mid' of partner %0d at crossing seq %0d (masked late samples %0d to %0d)",
                             partner, n, masked_from[partner], masked_to[partner]), w,
@@ -645,6 +645,12 @@ class eb_test_os_set_change extends eb_test_os;
     tracker = new(env);
     min_events = 2;
   endfunction
+
+  // the positions count from reset on
+  virtual task run();
+    tracker.start();
+    super.run();
+  endtask
 
   // trains at crossings 1 to 8, 11 to 14 and 17 to 24 of the orbit
   function bit filled(int x);
@@ -945,7 +951,7 @@ class eb_test_os_reset extends eb_test_os;
     require(monitor.frames_flagged == flagged, "oversampled frames after the reset");
     require(monitor.timed_words == timed, "timed partners after the reset");
     require(monitor.partner_own_ids > 0, "no partner identified on its own samples after the reset");
-    require(monitor.mode_of(eb_model_seq(env.sb.model)) == 0, "mode not normal after the reset");
+    require(monitor.mode_of(eb_model_seq(env.sb.model) - 1) == 0, "mode not normal after the reset");
 
     // the mode once more
     monitor.first_flagged_crossing = -1;
