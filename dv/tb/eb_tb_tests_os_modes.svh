@@ -3,11 +3,6 @@
 
 localparam bit [15:0] OS_INPUT_MODE = 16'h008C;
 
-function automatic int time_of(int word);
-  int t = word & 'h1F;
-  return t >= 16 ? t - 32 : t;
-endfunction
-
 // Mode of every crossing, followed from the commits of the model and the mode writes of the
 // test, and the pair rules checked on the model's result words of every crossing
 class eb_os_monitor;
@@ -208,7 +203,7 @@ class eb_os_monitor;
   endfunction
 endclass
 
-class eb_test_os extends eb_test_base;
+class eb_test_os_corner extends eb_test_base;
   eb_os_monitor monitor;
   int           pairs;
   longint       seq_offset;
@@ -386,7 +381,7 @@ class eb_test_os extends eb_test_base;
 endclass
 
 // Software mask of partner channels, parity errors on the late lane and an unlocked late lane
-class eb_test_os_late_errors extends eb_test_os;
+class eb_test_os_late_errors extends eb_test_os_corner;
   localparam int Offsets[5] = '{-5, -4, -3, 0, 3};
   localparam int EndOffsets[5] = '{1, 2, 3, 4, 6};
   longint masked_from[240];
@@ -525,7 +520,7 @@ class eb_test_os_late_errors extends eb_test_os;
 endclass
 
 // Late lanes at the edge of the skew window, and late words sent one crossing later
-class eb_test_os_skew extends eb_test_os;
+class eb_test_os_skew extends eb_test_os_corner;
   int reference_primary[15];
   int reference_partner[15];
   int compared;
@@ -635,7 +630,7 @@ endclass
 
 // Coefficient sets by train position: crossings whose set differs from the one before are
 // untimed
-class eb_test_os_set_change extends eb_test_os;
+class eb_test_os_set_change extends eb_test_os_corner;
   eb_set_tracker tracker;
   int            changes;
   int            steady;
@@ -725,7 +720,7 @@ class eb_test_os_set_change extends eb_test_os;
 endclass
 
 // The bunch-position correction applied to one channel of a pair, then to both
-class eb_test_os_corr_one extends eb_test_os;
+class eb_test_os_corr_one extends eb_test_os_corner;
   longint applied_from[240];
   int     untimed;
   int     timed;
@@ -833,7 +828,7 @@ endclass
 
 // Mode commits in both directions, with a partner that identified on its own samples just
 // before the oversampled mode starts
-class eb_test_os_mode_commit extends eb_test_os;
+class eb_test_os_mode_commit extends eb_test_os_corner;
   int example_seen;
 
   function new(eb_env env);
@@ -914,7 +909,7 @@ class eb_test_os_mode_commit extends eb_test_os;
 endclass
 
 // Reset in mid-traffic in the oversampled mode, normal mode after it, then the mode again
-class eb_test_os_reset extends eb_test_os;
+class eb_test_os_reset extends eb_test_os_corner;
   function new(eb_env env);
     super.new(env, "os_reset");
     knobs.noise_sigma = 256;
@@ -969,7 +964,7 @@ endclass
 
 // The mode bit of event headers, with the mode changing every orbit and a stalled stream that
 // lets the windows of queued accepts be overwritten
-class eb_test_os_ring_overwrite extends eb_test_os;
+class eb_test_os_ring_overwrite extends eb_test_os_corner;
   localparam int LATENCY = 40;
   int  events_checked;
   int  modes_seen[2];
