@@ -1,5 +1,4 @@
-// Oversampled input mode: late-lane errors, skews, set changes, one-sided correction, mode
-// commits, reset, and the mode bit of events next to overwritten rows
+// Directed corner cases of the oversampled input mode
 
 localparam bit [15:0] OS_INPUT_MODE = 16'h008C;
 
@@ -9,24 +8,24 @@ class eb_os_monitor;
   eb_env         env;
   int            channels;
   int            pairs;
-  int            veto                = 2;
+  int            veto                          = 2;
   bit            running;
 
   // mode of every crossing
   bit            mode_shadow;
   bit            mode_active;
   longint        commits_seen;
-  longint        last_seq            = -1;
-  longint        ring_seq            [4096];
-  bit            ring_mode           [4096];
-  longint        ring_t0             [4096];
-  longint        accept_seq          [$];
+  longint        last_seq                      = -1;
+  longint        ring_seq              [4096];
+  bit            ring_mode             [4096];
+  longint        ring_t0               [4096];
+  longint        accept_seq            [   $];
 
   // result words
-  longint        scanned             = -1;
-  longint        last_id             [240];
-  longint        own_id_before       [240];
-  longint        set_boundary        = -1;
+  longint        scanned                       = -1;
+  longint        last_id               [ 240];
+  longint        own_id_before         [ 240];
+  longint        set_boundary                  = -1;
   longint        crossings_scanned;
   longint        os_crossings;
   longint        pairs_compared;
@@ -41,7 +40,7 @@ class eb_os_monitor;
   bit     [15:0] header;
   longint        frames_flagged;
   longint        frames_plain;
-  int            first_flagged_crossing = -1;
+  int            first_flagged_crossing        = -1;
 
   function new(eb_env env);
     this.env = env;
@@ -113,9 +112,9 @@ class eb_os_monitor;
         commits_seen = commits;
         mode_active  = mode_shadow;
       end
-      ring_seq[seq&4095]  = seq;
+      ring_seq[seq&4095] = seq;
       ring_mode[seq&4095] = mode_active;
-      ring_t0[seq&4095]   = env.cycle;
+      ring_t0[seq&4095] = env.cycle;
       last_seq = seq;
       while (scanned < seq - 9) begin
         scanned++;
@@ -138,7 +137,8 @@ class eb_os_monitor;
     flags = env.port.tower_data[7:0];
     for (int t = 1; t < 3 * env.knobs.num_slices / 4; t++)
     if (env.port.tower_data[16*t+4] !== flags[4])
-      error($sformatf("frame %04x: oversampled flag of tower lane %0d differs from lane 0", header, t));
+      error($sformatf(
+            "frame %04x: oversampled flag of tower lane %0d differs from lane 0", header, t));
     if (flags[4]) begin
       frames_flagged++;
       if (first_flagged_crossing < 0) first_flagged_crossing = int'(header[15:4]);
@@ -158,8 +158,7 @@ class eb_os_monitor;
 
     if (mode == 1) begin
       os_crossings++;
-      for (int p = 0; p < pairs; p++)
-      for (int c = 0; c < 15; c++) check_pair(n, 30 * p + c);
+      for (int p = 0; p < pairs; p++) for (int c = 0; c < 15; c++) check_pair(n, 30 * p + c);
     end
 
     for (int g = 0; g < channels; g++) begin
@@ -168,7 +167,11 @@ class eb_os_monitor;
       if (n - last_id[g] <= veto)
         error($sformatf(
               "channel %0d identified at crossing seq %0d and %0d, inside a veto window of %0d",
-              g, last_id[g], n, veto));
+              g,
+              last_id[g],
+              n,
+              veto
+              ));
       if (mode == 0 && (g / 15) % 2 == 1) partner_own_ids++;
       last_id[g] = n;
     end
@@ -184,8 +187,8 @@ class eb_os_monitor;
     pairs_compared++;
     if ((partner & 'hBBC0) != 0 || (!timed && (partner & 'h1F) != 0) || (timed && !id_partner) ||
         (mid_partner && id_partner))
-      error($sformatf("time word %04x of channel %0d at crossing seq %0d is malformed", partner,
-                      g + 15, n));
+      error($sformatf(
+            "time word %04x of channel %0d at crossing seq %0d is malformed", partner, g + 15, n));
     if (timed) timed_words++;
     if (mid_partner || id_partner == id) return;
     if (!id_partner && set_boundary >= 0 && n >= set_boundary && n <= own_id_before[g+15] + veto)
@@ -193,7 +196,13 @@ class eb_os_monitor;
     else
       error($sformatf(
             "crossing seq %0d: primary %0d id %0d, partner id %0d with its mask clear (mode set at %0d, partner's own identification at %0d)",
-            n, g, id, id_partner, set_boundary, own_id_before[g+15]));
+            n,
+            g,
+            id,
+            id_partner,
+            set_boundary,
+            own_id_before[g+15]
+            ));
   endfunction
 
   function string verdict();
@@ -207,9 +216,9 @@ class eb_test_os_corner extends eb_test_base;
   eb_os_monitor monitor;
   int           pairs;
   longint       seq_offset;
-  bit           mode_at_setup = 1;
-  int           veto = 2;
-  int           locked_lanes[$];
+  bit           mode_at_setup     = 1;
+  int           veto              = 2;
+  int           locked_lanes [$];
   string        missing;
   int           checked;
 
@@ -283,7 +292,8 @@ class eb_test_os_corner extends eb_test_base;
     program_channels();
     commit();
     synchronize();
-    if (locked_lanes.size() == 0) for (int s = 0; s < knobs.num_slices; s++) locked_lanes.push_back(s);
+    if (locked_lanes.size() == 0)
+      for (int s = 0; s < knobs.num_slices; s++) locked_lanes.push_back(s);
     wait_lanes();
     check_stop();
     do env.wait_cycles(1); while (env.fe.phase != 7);
@@ -339,7 +349,9 @@ class eb_test_os_corner extends eb_test_base;
   endfunction
 
   task wait_model(longint n);
-    while (eb_model_seq(env.sb.model) < n + 10) begin
+    while (eb_model_seq(
+        env.sb.model
+    ) < n + 10) begin
       env.wait_cycles(15);
       check_stop();
     end
@@ -347,7 +359,11 @@ class eb_test_os_corner extends eb_test_base;
 
   // phase 0 of a crossing number of the model
   task at_model_crossing(int x);
-    while (!(eb_model_crossing(env.sb.model) == x && eb_model_phase(env.sb.model) == 0)) begin
+    while (!(eb_model_crossing(
+        env.sb.model
+    ) == x && eb_model_phase(
+        env.sb.model
+    ) == 0)) begin
       env.wait_cycles(1);
       check_stop();
     end
@@ -356,8 +372,7 @@ class eb_test_os_corner extends eb_test_base;
   // commit in mid-orbit, so that it takes effect at the next boundary, which it returns
   task commit_next(output longint boundary);
     commit();
-    boundary = eb_model_seq(env.sb.model) +
-        (knobs.orbit_length - eb_model_crossing(env.sb.model));
+    boundary = eb_model_seq(env.sb.model) + (knobs.orbit_length - eb_model_crossing(env.sb.model));
   endtask
 
   task mode_commit(bit oversampled, output longint boundary);
@@ -384,11 +399,11 @@ endclass
 class eb_test_os_late_errors extends eb_test_os_corner;
   localparam int Offsets[5] = '{-5, -4, -3, 0, 3};
   localparam int EndOffsets[5] = '{1, 2, 3, 4, 6};
-  longint masked_from[240];
-  longint masked_to[240];
+  longint masked_from      [240];
+  longint masked_to        [240];
   int     reference_primary[240];
   int     reference_partner[240];
-  longint pulses[$];  // crossing * 256 + primary channel
+  longint pulses           [  $];  // crossing * 256 + primary channel
   int     masked_pulses;
   int     clean_pulses;
   int     masks_checked;
@@ -416,9 +431,13 @@ class eb_test_os_late_errors extends eb_test_os_corner;
   function void check_edges(int partner, longint middle);
     for (longint n = middle - 6; n <= middle + 6; n++) begin
       int w = word(n, partner);
-      expect_word($sformatf("mid' of partner %0d at crossing seq %0d (masked late samples %0d to %0d)",
-                            partner, n, masked_from[partner], masked_to[partner]), w,
-                  window_masked(partner, n) ? 'h4000 : 0, 'h4000);
+      expect_word($sformatf(
+                  "mid' of partner %0d at crossing seq %0d (masked late samples %0d to %0d)",
+                  partner,
+                  n,
+                  masked_from[partner],
+                  masked_to[partner]
+                  ), w, window_masked(partner, n) ? 'h4000 : 0, 'h4000);
       masks_checked++;
     end
   endfunction
@@ -498,14 +517,21 @@ class eb_test_os_late_errors extends eb_test_os_corner;
     for (int p = 0; p < pairs; p++) for (int c = 0; c < 15; c++) pulse(30 * p + c, reference);
     wait_model(reference);
     for (int p = 0; p < pairs; p++)
-    for (int c = 0; c < 15; c++) begin
-      int g = 30 * p + c;
-      reference_primary[g] = word(reference, g);
-      reference_partner[g+15] = word(reference, g + 15);
-      require(timed_pair(reference, g), $sformatf(
-              "channel %0d is not timed with clean late samples (primary %04x, partner %04x)", g,
-              word(reference, g), word(reference, g + 15)));
-    end
+      for (int c = 0; c < 15; c++) begin
+        int g = 30 * p + c;
+        reference_primary[g] = word(reference, g);
+        reference_partner[g+15] = word(reference, g + 15);
+        require(timed_pair(reference, g), $sformatf(
+                "channel %0d is not timed with clean late samples (primary %04x, partner %04x)",
+                g,
+                word(
+                    reference, g
+                ),
+                word(
+                    reference, g + 15
+                )
+                ));
+      end
     foreach (pulses[i]) check_pulse(pulses[i] / 256, int'(pulses[i] % 256));
     accept();
     run_crossings(4);
@@ -547,20 +573,21 @@ class eb_test_os_skew extends eb_test_os_corner;
     require(value[1:0] == 2'(state) && (state != 2 || value[7:4] == 4'(skew)), $sformatf(
             "lane %0d: status %08x, expected state %0d skew %0d", lane, value, state, skew));
     env.read(lane_address(lane, WORD_LANE_STICKY), value);
-    require(value[0] == error, $sformatf("lane %0d: sticky lane error %0d, expected %0d", lane,
-                                          value[0], error));
+    require(value[0] == error, $sformatf(
+            "lane %0d: sticky lane error %0d, expected %0d", lane, value[0], error));
   endtask
 
   task compare(longint n, string arrangement);
     for (int p = 0; p < pairs; p++)
-    for (int c = 0; c < 15; c++) begin
-      int g = 30 * p + c;
-      expect_word($sformatf("primary %0d at crossing seq %0d, %s", g, n, arrangement), word(n, g),
-                  reference_primary[c]);
-      expect_word($sformatf("time word of partner %0d at crossing seq %0d, %s", g + 15, n,
-                            arrangement), word(n, g + 15), reference_partner[c]);
-      compared++;
-    end
+      for (int c = 0; c < 15; c++) begin
+        int g = 30 * p + c;
+        expect_word($sformatf("primary %0d at crossing seq %0d, %s", g, n, arrangement), word(n, g),
+                    reference_primary[c]);
+        expect_word($sformatf(
+                    "time word of partner %0d at crossing seq %0d, %s", g + 15, n, arrangement),
+                    word(n, g + 15), reference_partner[c]);
+        compared++;
+      end
   endtask
 
   virtual task body();
@@ -576,8 +603,8 @@ class eb_test_os_skew extends eb_test_os_corner;
     for (int c = 0; c < 15; c++) begin
       reference_primary[c] = word(n, c);
       reference_partner[c] = word(n, c + 15);
-      require(timed_pair(n, c), $sformatf("channel %0d not timed with its late lane at 14 cycles",
-                                          c));
+      require(timed_pair(n, c), $sformatf("channel %0d not timed with its late lane at 14 cycles", c
+              ));
       require(word(n, 30 + c) == reference_primary[c], $sformatf(
               "primary %0d changed by its late lane at 15 cycles", 30 + c));
       require(masked_pair(n, 30 + c), $sformatf(
@@ -585,11 +612,12 @@ class eb_test_os_skew extends eb_test_os_corner;
     end
     for (int p = 2; p < pairs; p++) begin
       for (int c = 0; c < 15; c++) begin
-        expect_word($sformatf("primary %0d, late lane skew %0d", 30 * p + c, env.fe.lanes[2*p+1].skew),
-                    word(n, 30 * p + c), reference_primary[c]);
-        expect_word($sformatf("partner %0d, late lane skew %0d", 30 * p + c + 15,
-                              env.fe.lanes[2*p+1].skew), word(n, 30 * p + c + 15),
-                    reference_partner[c]);
+        expect_word($sformatf(
+                    "primary %0d, late lane skew %0d", 30 * p + c, env.fe.lanes[2*p+1].skew), word(
+                    n, 30 * p + c), reference_primary[c]);
+        expect_word($sformatf(
+                    "partner %0d, late lane skew %0d", 30 * p + c + 15, env.fe.lanes[2*p+1].skew),
+                    word(n, 30 * p + c + 15), reference_partner[c]);
       end
     end
     accept();
@@ -607,17 +635,17 @@ class eb_test_os_skew extends eb_test_os_corner;
     locked_lanes.delete();
     setup_os();
     for (int p = 0; p < pairs; p++)
-    for (int c = 0; c < 15; c++) begin
-      int delay = p == 1 ? 2 : 1;
-      void'(env.axil.post_write(channel_address(30 * p + c, WORD_ALIGN), 32'(delay)));
-      t = env.axil.post_write(channel_address(30 * p + c + 15, WORD_ALIGN), 32'(delay - 1));
-    end
+      for (int c = 0; c < 15; c++) begin
+        int delay = p == 1 ? 2 : 1;
+        void'(env.axil.post_write(channel_address(30 * p + c, WORD_ALIGN), 32'(delay)));
+        t = env.axil.post_write(channel_address(30 * p + c + 15, WORD_ALIGN), 32'(delay - 1));
+      end
     while (!t.done) env.wait_cycles(1);
     commit_next(boundary);
     n = boundary + 8;
     for (int p = 0; p < pairs; p++)
-    for (int c = 0; c < 15; c++)
-    pulse(30 * p + c, n, 2000 + 200 * c, 12 * (c % 5 - 2), p == 1 ? 2 : 1);
+      for (int c = 0; c < 15; c++)
+        pulse(30 * p + c, n, 2000 + 200 * c, 12 * (c % 5 - 2), p == 1 ? 2 : 1);
     wait_model(n);
     check_lane(1, 2, 3, 0);
     check_lane(3, 2, 7, 0);
@@ -667,10 +695,12 @@ class eb_test_os_set_change extends eb_test_os_corner;
         a[1] = a[1] + 5 * k;
         a[3] = a[3] + 7 * k;
         a[4] = a[4] - 4 * k;
-        void'(env.axil.post_write(set_address(g, k, SET_WORD_COEF01),
-                                  32'(a[0] & 'h3FF) | (32'(a[1] & 'h3FF) << 16)));
-        void'(env.axil.post_write(set_address(g, k, SET_WORD_COEF23),
-                                  32'(a[2] & 'h3FF) | (32'(a[3] & 'h3FF) << 16)));
+        void'(env.axil.post_write(
+            set_address(g, k, SET_WORD_COEF01), 32'(a[0] & 'h3FF) | (32'(a[1] & 'h3FF) << 16)
+        ));
+        void'(env.axil.post_write(
+            set_address(g, k, SET_WORD_COEF23), 32'(a[2] & 'h3FF) | (32'(a[3] & 'h3FF) << 16)
+        ));
         t = env.axil.post_write(set_address(g, k, SET_WORD_COEF4), 32'(a[4] & 'h3FF));
       end
     end
@@ -698,8 +728,16 @@ class eb_test_os_set_change extends eb_test_os_corner;
       int set_now = tracker.set_of(n);
       int set_before = tracker.set_of(n - 1);
       int partner = word(n, g + 15);
-      string where = $sformatf("crossing %0d (position %0d, sets %0d then %0d), primary %0d", x,
-                               tracker.position_of(n), set_before, set_now, g);
+      string where = $sformatf(
+          "crossing %0d (position %0d, sets %0d then %0d), primary %0d",
+          x,
+          tracker.position_of(
+              n
+          ),
+          set_before,
+          set_now,
+          g
+      );
       require(set_now >= 0 && set_before >= 0, {"sets unknown at ", where});
       require(word(n, g) >= 0 && word(n, g) & 'h400, {"primary not identified at ", where});
       if (set_now != set_before) begin
@@ -740,8 +778,9 @@ class eb_test_os_corr_one extends eb_test_os_corner;
     bit b = applied(g, n);
     bit c = applied(g + 15, n);
     int partner = word(n, g + 15);
-    string where = $sformatf("crossing seq %0d, primary %0d, correction on a b c %0d%0d%0d", n, g,
-                             a, b, c);
+    string where = $sformatf(
+        "crossing seq %0d, primary %0d, correction on a b c %0d%0d%0d", n, g, a, b, c
+    );
     require(word(n, g) >= 0 && word(n, g) & 'h400, {"primary not identified at ", where});
     if (a == b && b == c) begin
       expect_word({"time word with the correction on all or none, ", where}, partner, 'h0420,
@@ -764,10 +803,10 @@ class eb_test_os_corr_one extends eb_test_os_corner;
 
     // small table entries on the channels of both groups
     for (int p = 0; p < 2 && p < pairs; p++)
-    for (int i = 0; i < 3; i++) begin
-      channels.push_back(30 * p + group_primary[i]);
-      channels.push_back(30 * p + group_partner[i]);
-    end
+      for (int i = 0; i < 3; i++) begin
+        channels.push_back(30 * p + group_primary[i]);
+        channels.push_back(30 * p + group_partner[i]);
+      end
     foreach (channels[i]) begin
       for (int k = 0; k < 2; k++) begin
         int g = channels[i] + 15 * k;
@@ -790,7 +829,7 @@ class eb_test_os_corr_one extends eb_test_os_corner;
     foreach (channels[i]) begin
       int g = channels[i];
       int slot = g % 30 < 6 ? g % 30 - 3 : g % 30 - 8;
-      applied_from[(g%30<6)?g:g+15] = first;
+      applied_from[(g%30<6)?g : g+15] = first;
       for (int j = 0; j < 2; j++) pulse(g, first + first_offsets[slot][j]);
     end
 
@@ -805,7 +844,7 @@ class eb_test_os_corr_one extends eb_test_os_corner;
     foreach (channels[i]) begin
       int g = channels[i];
       int slot = g % 30 < 6 ? g % 30 - 3 : g % 30 - 8;
-      applied_from[(g%30<6)?g+15:g] = second;
+      applied_from[(g%30<6)?g+15 : g] = second;
       for (int j = 0; j < 2; j++) pulse(g, second + second_offsets[slot][j]);
     end
     wait_model(second + 27);
@@ -864,14 +903,22 @@ class eb_test_os_mode_commit extends eb_test_os_corner;
     for (int p = 0; p < pairs; p++) begin
       int g = 30 * p;
       string where = $sformatf("pair %0d, mode set at crossing seq %0d", p, set);
-      require(monitor.mode_of(set) == 1 && monitor.mode_of(set - 1) == 0,
-              {"mode change not at the boundary, ", where});
+      require(monitor.mode_of(set) == 1 && monitor.mode_of(set - 1) == 0, {
+              "mode change not at the boundary, ", where});
       expect_word({"partner's own identification at B-1, ", where}, word(set - 1, g + 15), 'h0400,
                   'h0400);
       expect_word({"primary at B+1, ", where}, word(set + 1, g), 'h0400, 'h0400);
-      expect_word({"partner at B+1, counter still running, ", where}, word(set + 1, g + 15), 'h0000);
-      if (word(set - 1, g + 15) >= 0 && word(set - 1, g + 15) & 'h400 && word(set + 1, g) & 'h400 &&
-          word(set + 1, g + 15) == 0)
+      expect_word({"partner at B+1, counter still running, ", where}, word(set + 1, g + 15),
+                  'h0000);
+      if (word(
+              set - 1, g + 15
+          ) >= 0 && word(
+              set - 1, g + 15
+          ) & 'h400 && word(
+              set + 1, g
+          ) & 'h400 && word(
+              set + 1, g + 15
+          ) == 0)
         example_seen++;
       require(timed_pair(set + 12, g), {"pair not timed once the counter ran out, ", where});
     end
@@ -891,20 +938,23 @@ class eb_test_os_mode_commit extends eb_test_os_corner;
     for (int p = 0; p < pairs; p++) begin
       int g = 30 * p;
       string where = $sformatf("pair %0d, mode cleared at crossing seq %0d", p, cleared);
-      require(monitor.mode_of(cleared) == 0 && monitor.mode_of(cleared - 1) == 1,
-              {"mode change not at the boundary, ", where});
+      require(monitor.mode_of(cleared) == 0 && monitor.mode_of(cleared - 1) == 1, {
+              "mode change not at the boundary, ", where});
       expect_word({"partner copying the primary at B-1, ", where}, word(cleared - 1, g + 15),
                   'h0400, 'h0400);
-      expect_word({"partner's own candidate at B+1 under its counter, ", where},
-                  word(cleared + 1, g + 15), 'h0800, 'h0C00);
+      expect_word({"partner's own candidate at B+1 under its counter, ", where}, word(
+                  cleared + 1, g + 15), 'h0800, 'h0C00);
     end
     run_crossings(4);
     accept();
     run_crossings(4);
-    $display("%s: the example of a partner identified at B-1 and a primary at B+1 seen on %0d pairs",
-             name, example_seen);
-    require(example_seen == pairs, "the partner identified at B-1 and the primary at B+1 not on every pair");
-    require(monitor.excused >= pairs, "no primary identification without its partner after the commit");
+    $display(
+        "%s: the example of a partner identified at B-1 and a primary at B+1 seen on %0d pairs",
+        name, example_seen);
+    require(example_seen == pairs,
+            "the partner identified at B-1 and the primary at B+1 not on every pair");
+    require(monitor.excused >= pairs,
+            "no primary identification without its partner after the commit");
   endtask
 endclass
 
@@ -939,14 +989,16 @@ class eb_test_os_reset extends eb_test_os_corner;
     synchronize();
     wait_lanes();
     flagged = monitor.frames_flagged;
-    timed = monitor.timed_words;
+    timed   = monitor.timed_words;
     run_crossings(40);
     accept();
     run_crossings(20);
     require(monitor.frames_flagged == flagged, "oversampled frames after the reset");
     require(monitor.timed_words == timed, "timed partners after the reset");
-    require(monitor.partner_own_ids > 0, "no partner identified on its own samples after the reset");
-    require(monitor.mode_of(eb_model_seq(env.sb.model) - 1) == 0, "mode not normal after the reset");
+    require(monitor.partner_own_ids > 0,
+            "no partner identified on its own samples after the reset");
+    require(monitor.mode_of(eb_model_seq(env.sb.model) - 1) == 0,
+            "mode not normal after the reset");
 
     // the mode once more
     monitor.first_flagged_crossing = -1;
@@ -956,8 +1008,10 @@ class eb_test_os_reset extends eb_test_os_corner;
     run_crossings(20);
     knobs.pulse_per_mille = 0;
     require(monitor.frames_flagged > flagged, "no oversampled frame after the mode was set again");
-    require(monitor.first_flagged_crossing == 0, $sformatf(
-            "first oversampled frame after the commit at crossing %0d", monitor.first_flagged_crossing));
+    require(
+        monitor.first_flagged_crossing == 0, $sformatf(
+        "first oversampled frame after the commit at crossing %0d", monitor.first_flagged_crossing
+        ));
     require(monitor.timed_words > timed, "no timed partner after the mode was set again");
   endtask
 endclass
@@ -966,11 +1020,11 @@ endclass
 // lets the windows of queued accepts be overwritten
 class eb_test_os_ring_overwrite extends eb_test_os_corner;
   localparam int LATENCY = 40;
-  int  events_checked;
-  int  modes_seen[2];
-  int  data_lost;
-  int  overwritten_after_copy;
-  bit  toggling;
+  int events_checked;
+  int modes_seen[2];
+  int data_lost;
+  int overwritten_after_copy;
+  bit toggling;
 
   function new(eb_env env);
     super.new(env, "os_ring_overwrite");
@@ -999,7 +1053,7 @@ class eb_test_os_ring_overwrite extends eb_test_os_corner;
         env.sb.error($sformatf("event %0d", number), "an accept tracked by the testbench", "none");
         continue;
       end
-      central = monitor.accept_seq[number] - LATENCY;
+      central  = monitor.accept_seq[number] - LATENCY;
       expected = empty ? 0 : monitor.mode_of(central);
       events_checked++;
       if (expected < 0) begin
@@ -1008,9 +1062,10 @@ class eb_test_os_ring_overwrite extends eb_test_os_corner;
         continue;
       end
       if (second[30] != 1'(expected))
-        env.sb.error($sformatf("mode bit of event %0d (flags %02x, central crossing seq %0d)",
-                               number, flags, central), $sformatf("%0d", expected), $sformatf(
-                     "%0d", second[30]));
+        env.sb.error(
+            $sformatf(
+            "mode bit of event %0d (flags %02x, central crossing seq %0d)", number, flags, central),
+            $sformatf("%0d", expected), $sformatf("%0d", second[30]));
       if (flags[1]) data_lost++;
       else if (!empty && record.beats.size() > 3) begin
         longint first_seq = monitor.seq_at_cycle(record.first_cycle);
