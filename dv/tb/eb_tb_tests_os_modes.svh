@@ -344,6 +344,28 @@ class eb_test_os_corner extends eb_test_base;
     env.fe.set_sample(g, n + i + seq_offset, env.fe.lanes[g/15].pedestal[g%15] + heights[i]);
   endfunction
 
+  // an accept whose central crossing is n, at the default readout latency
+  task accept_for(longint n);
+    while (!(eb_model_seq(
+        env.sb.model
+    ) == n + 40 && eb_model_phase(
+        env.sb.model
+    ) == 2)) begin
+      if (eb_model_seq(env.sb.model) > n + 40) begin
+        env.sb.error($sformatf("accept for central crossing seq %0d", n), "in time", "too late");
+        return;
+      end
+      env.wait_cycles(1);
+      check_stop();
+    end
+    accept();
+  endtask
+
+  task accepts_for(longint centrals[$]);
+    centrals.sort();
+    foreach (centrals[i]) accept_for(centrals[i]);
+  endtask
+
   function int word(longint n, int g);
     return eb_model_result(env.sb.model, n, g);
   endfunction
@@ -410,6 +432,7 @@ class eb_test_os_late_errors extends eb_test_os_corner;
 
   function new(eb_env env);
     super.new(env, "os_late_errors");
+    min_events = 7;
     foreach (masked_from[g]) masked_from[g] = -1;
   endfunction
 
@@ -500,6 +523,8 @@ class eb_test_os_late_errors extends eb_test_os_corner;
     require(second == first + knobs.orbit_length, "the unmask commit missed its boundary");
     for (int c = 0; c < 5; c++) add(c, second + EndOffsets[c]);
     for (int c = 5; c < 10; c++) add(30 + c, first + 2 * knobs.orbit_length + EndOffsets[c-5]);
+    accepts_for('{first - 4, first, first + 3, second + 2, second + 3,
+                first + 2 * knobs.orbit_length + 2});
     wait_model(first + 2 * knobs.orbit_length + 8);
     for (int c = 0; c < 5; c++) begin
       check_edges(15 + c, first);
@@ -533,8 +558,7 @@ class eb_test_os_late_errors extends eb_test_os_corner;
                 ));
       end
     foreach (pulses[i]) check_pulse(pulses[i] / 256, int'(pulses[i] % 256));
-    accept();
-    run_crossings(4);
+    accept_for(reference);
 
     $display("%s: %0d pulses with a masked late window, %0d clean, %0d crossings checked for mid'",
              name, masked_pulses, clean_pulses, masks_checked);
@@ -620,8 +644,8 @@ class eb_test_os_skew extends eb_test_os_corner;
                     word(n, 30 * p + c + 15), reference_partner[c]);
       end
     end
-    accept();
-    run_crossings(8);
+    accept_for(n);
+    drain();
 
     // on-time lanes at 7 to 14 cycles, the late words a crossing later at 0 to 7 cycles, and
     // the partners one crossing of coarse delay below their primaries
@@ -650,8 +674,7 @@ class eb_test_os_skew extends eb_test_os_corner;
     check_lane(1, 2, 3, 0);
     check_lane(3, 2, 7, 0);
     compare(n, "late words a crossing later");
-    accept();
-    run_crossings(8);
+    accept_for(n);
     require(compared == 15 * pairs, "not every pair compared in the delayed arrangement");
   endtask
 endclass
@@ -666,7 +689,7 @@ class eb_test_os_set_change extends eb_test_os_corner;
   function new(eb_env env);
     super.new(env, "os_set_change");
     tracker = new(env);
-    min_events = 2;
+    min_events = 4;
   endfunction
 
   // the positions count from reset on
@@ -721,6 +744,7 @@ class eb_test_os_set_change extends eb_test_os_corner;
     // one pulse a channel at every crossing number from 1 to 27 of the orbit after next
     orbit = boundary + knobs.orbit_length;
     for (int x = 1; x <= 27; x++) pulse(x < 15 ? x : 15 + x, orbit + x);
+    accepts_for('{orbit + 1, orbit + 2, orbit + 3, orbit + 15});
     wait_model(orbit + 27);
     for (int x = 1; x <= 27; x++) begin
       int g = x < 15 ? x : 15 + x;
@@ -748,8 +772,6 @@ class eb_test_os_set_change extends eb_test_os_corner;
         steady++;
       end
     end
-    accept();
-    run_crossings(4);
     $display("%s: %0d pulses across a set change, %0d inside one set", name, changes, steady);
     require(changes == 9, $sformatf("%0d set changes under pulses, 9 expected", changes));
     require(steady >= 10, $sformatf("%0d pulses inside one set", steady));
@@ -765,7 +787,7 @@ class eb_test_os_corr_one extends eb_test_os_corner;
 
   function new(eb_env env);
     super.new(env, "os_corr_one");
-    min_events = 2;
+    min_events = 3;
     foreach (applied_from[g]) applied_from[g] = -1;
   endfunction
 
@@ -847,6 +869,7 @@ class eb_test_os_corr_one extends eb_test_os_corner;
       applied_from[(g%30<6)?g+15 : g] = second;
       for (int j = 0; j < 2; j++) pulse(g, second + second_offsets[slot][j]);
     end
+    accepts_for('{first + 8, second, second + 10});
     wait_model(second + 27);
     foreach (channels[i]) begin
       int g = channels[i];
@@ -856,8 +879,6 @@ class eb_test_os_corr_one extends eb_test_os_corner;
         check(second + second_offsets[slot][j], g);
       end
     end
-    accept();
-    run_crossings(4);
     $display("%s: %0d pulses with the correction on one channel of the pair, %0d on all or none",
              name, untimed, timed);
     require(untimed >= 8, $sformatf("%0d pulses with the correction on one channel", untimed));
@@ -874,7 +895,7 @@ class eb_test_os_mode_commit extends eb_test_os_corner;
     super.new(env, "os_mode_commit");
     veto = 3;
     mode_at_setup = 0;
-    min_events = 3;
+    min_events = 4;
   endfunction
 
   // pulses on the other primaries from three crossings before the boundary to three after
@@ -898,27 +919,23 @@ class eb_test_os_mode_commit extends eb_test_os_corner;
       pulse(30 * p, set + 12);
     end
     around(set);
+    fork
+      accepts_for('{set - 1, set + 1});
+    join_none
     wait_model(set + 12);
-    accept();
     for (int p = 0; p < pairs; p++) begin
       int g = 30 * p;
+      int partner_before = word(set - 1, g + 15);
+      int primary_after = word(set + 1, g);
+      int partner_after = word(set + 1, g + 15);
       string where = $sformatf("pair %0d, mode set at crossing seq %0d", p, set);
       require(monitor.mode_of(set) == 1 && monitor.mode_of(set - 1) == 0, {
               "mode change not at the boundary, ", where});
-      expect_word({"partner's own identification at B-1, ", where}, word(set - 1, g + 15), 'h0400,
-                  'h0400);
-      expect_word({"primary at B+1, ", where}, word(set + 1, g), 'h0400, 'h0400);
-      expect_word({"partner at B+1, counter still running, ", where}, word(set + 1, g + 15),
-                  'h0000);
-      if (word(
-              set - 1, g + 15
-          ) >= 0 && word(
-              set - 1, g + 15
-          ) & 'h400 && word(
-              set + 1, g
-          ) & 'h400 && word(
-              set + 1, g + 15
-          ) == 0)
+      expect_word({"partner's own identification at B-1, ", where}, partner_before, 'h0400, 'h0400);
+      expect_word({"primary at B+1, ", where}, primary_after, 'h0400, 'h0400);
+      expect_word({"partner at B+1, counter still running, ", where}, partner_after, 'h0000);
+      if (partner_before >= 0 && partner_before[10] && primary_after >= 0 && primary_after[10] &&
+          partner_after == 0)
         example_seen++;
       require(timed_pair(set + 12, g), {"pair not timed once the counter ran out, ", where});
     end
@@ -933,8 +950,10 @@ class eb_test_os_mode_commit extends eb_test_os_corner;
       late_samples(30 * p + 15, cleared - 1, heights);
     end
     around(cleared);
+    fork
+      accepts_for('{cleared - 1, cleared + 1});
+    join_none
     wait_model(cleared + 8);
-    accept();
     for (int p = 0; p < pairs; p++) begin
       int g = 30 * p;
       string where = $sformatf("pair %0d, mode cleared at crossing seq %0d", p, cleared);
@@ -945,9 +964,7 @@ class eb_test_os_mode_commit extends eb_test_os_corner;
       expect_word({"partner's own candidate at B+1 under its counter, ", where}, word(
                   cleared + 1, g + 15), 'h0800, 'h0C00);
     end
-    run_crossings(4);
-    accept();
-    run_crossings(4);
+    run_crossings(40);
     $display(
         "%s: the example of a partner identified at B-1 and a primary at B+1 seen on %0d pairs",
         name, example_seen);
