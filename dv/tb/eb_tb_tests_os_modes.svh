@@ -308,7 +308,10 @@ class eb_test_os_corner extends eb_test_base;
     finish_os();
   endtask
 
+  // An event of the large build takes more than 360 beats, longer than the quiet time of the
+  // drain, so the stream gets some crossings to finish the last one.
   task finish_os();
+    run_crossings(40);
     drain();
     read_readout_status();
     env.sb.finish();
