@@ -39,6 +39,8 @@ $(FIR_CORR_EXPECTED): dv/scripts/fir_vectors.py $(FIR_CORR_STIMULUS) FORCE
 # slice units
 $(call unit_test, ped, eb_ped_tb, +incdir+rtl dv/unit/ped/eb_ped_tb.f)
 $(call unit_test, satdecide, eb_satdecide_tb, dv/unit/satdecide/eb_satdecide_tb.f)
+$(call unit_test, pair_decide, eb_pair_decide_tb, dv/unit/satdecide/eb_pair_decide_tb.f)
+$(call unit_test, subtime, eb_subtime_tb, dv/unit/subtime/eb_subtime_tb.f)
 $(call unit_test, fir, eb_fir_tb, +incdir+rtl dv/unit/fir/eb_fir_tb.f, +fir_stimulus=$(FIR_STIMULUS) +fir_expected=$(FIR_EXPECTED) +fir_corr_stimulus=$(FIR_CORR_STIMULUS) +fir_corr_expected=$(FIR_CORR_EXPECTED), $(FIR_EXPECTED) $(FIR_CORR_EXPECTED))
 $(call unit_test, regs, eb_regs_tb, +incdir+rtl dv/unit/regs/eb_regs_tb.f)
 $(call sim_build, regs_small, eb_regs_tb, +incdir+rtl dv/unit/regs/eb_regs_tb.f, -GNUM_SLICES=4)
@@ -46,6 +48,8 @@ $(call sim_test, regs_small, regs_small)
 $(call unit_test, timing, eb_timing_tb, +incdir+rtl dv/unit/timing/eb_timing_tb.f)
 $(call unit_test, align, eb_align_tb, +incdir+rtl dv/unit/align/eb_align_tb.f)
 $(call unit_test, bunch_ped, eb_bunch_ped_tb, +incdir+rtl dv/unit/bunch_ped/eb_bunch_ped_tb.f)
+$(call sim_build, bunch_ped_odd, eb_bunch_ped_tb, +incdir+rtl dv/unit/bunch_ped/eb_bunch_ped_tb.f, -GSLICE=3)
+$(call sim_test, bunch_ped_odd, bunch_ped_odd)
 
 # chip-level units
 $(call unit_test, frame_large, eb_frame_tb, dv/unit/frame/eb_frame_tb.f)

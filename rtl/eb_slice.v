@@ -72,7 +72,21 @@ module eb_slice #(
     output wire                        gate_changed,
     output wire                        install_changed,
     output wire                        table_ack,
-    output wire [      `EB_CORR_W-1:0] table_rdata
+    output wire [      `EB_CORR_W-1:0] table_rdata,
+    // pair link, from the primary of slice 2p to its partner 2p+1
+    output wire [         `EB_Y_W-1:0] m_link_y,
+    output wire                        m_link_corrected,
+    output wire                        m_link_satpulse,
+    output wire                        m_link_cand,
+    output wire                        m_link_veto_clear,
+    // only an odd slice reads the link of its primary
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [         `EB_Y_W-1:0] s_link_y,
+    input  wire                        s_link_corrected,
+    input  wire                        s_link_satpulse,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                        s_link_cand,
+    input  wire                        s_link_veto_clear
 );
 
   // unit read data
@@ -109,12 +123,18 @@ module eb_slice #(
 
   // offset 56
   wire [`EB_CORR_W-1:0] corr;
+  wire corr_applied;
 
   // offset 60
   wire [`EB_Y_W-1:0] fir_y;
   wire fir_m5;
   wire [`EB_CORR_W-1:0] fir_s;
   wire fir_t5;
+  // the set of y[n] is used by the time estimate of odd slices only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`EB_SET_W-1:0] fir_set;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire fir_corrected;
 
   // offset 76
   wire peak;
@@ -125,6 +145,8 @@ module eb_slice #(
   wire sat_pulse;
 
   // offset 78
+  wire [`EB_TIME_T_W-1:0] time_t;
+  wire time_ok;
   wire dec_id;
   wire dec_peak;
   wire dec_sat;
@@ -214,6 +236,7 @@ module eb_slice #(
       .ped_mask     (ped_mask),
       .ped_played   (pb_played),
       .corr         (corr),
+      .corr_applied (corr_applied),
       .cfg_write    (cfg_write),
       .cfg_read     (cfg_read),
       .cfg_set_write(cfg_set_write),
@@ -226,6 +249,8 @@ module eb_slice #(
       .fir_m5       (fir_m5),
       .fir_s        (fir_s),
       .fir_t5       (fir_t5),
+      .fir_set      (fir_set),
+      .fir_corrected(fir_corrected),
       .setup_changed(fir_setup_changed),
       .setup_channel(fir_setup_channel)
   );
@@ -269,6 +294,7 @@ module eb_slice #(
       .cfg_wstrb          (cfg_wstrb),
       .cfg_rdata          (bunch_rdata),
       .corr               (corr),
+      .corr_applied       (corr_applied),
       .learn_strobe       (learn_strobe),
       .learn_s            (learn_s),
       .learn_taint        (learn_taint),
@@ -322,29 +348,60 @@ module eb_slice #(
   eb_decide #(
       .SLICE(SLICE)
   ) u_decide (
-      .clk           (clk),
-      .rst_n         (rst_n[`EB_RESET_DECIDE]),
-      .cfg_write     (cfg_write),
-      .cfg_read      (cfg_read),
-      .cfg_addr      (cfg_addr),
-      .cfg_wdata     (cfg_wdata),
-      .cfg_wstrb     (cfg_wstrb),
-      .cfg_rdata     (decide_rdata),
-      .tag_76        (tag_76),
-      .peak          (peak),
-      .peak_mid      (peak_mid),
-      .peak_y        (peak_y),
-      .sat_now       (sat_now),
-      .sat_next      (sat_next),
-      .sat_pulse     (sat_pulse),
-      .decision_table(decision_table),
-      .veto          (veto),
-      .dec_id        (dec_id),
-      .dec_peak      (dec_peak),
-      .dec_sat       (dec_sat),
-      .dec_satpulse  (dec_satpulse),
-      .dec_mid       (dec_mid)
+      .clk              (clk),
+      .rst_n            (rst_n[`EB_RESET_DECIDE]),
+      .cfg_write        (cfg_write),
+      .cfg_read         (cfg_read),
+      .cfg_addr         (cfg_addr),
+      .cfg_wdata        (cfg_wdata),
+      .cfg_wstrb        (cfg_wstrb),
+      .cfg_rdata        (decide_rdata),
+      .tag_76           (tag_76),
+      .peak             (peak),
+      .peak_mid         (peak_mid),
+      .peak_y           (peak_y),
+      .sat_now          (sat_now),
+      .sat_next         (sat_next),
+      .sat_pulse        (sat_pulse),
+      .decision_table   (decision_table),
+      .veto             (veto),
+      .dec_id           (dec_id),
+      .dec_peak         (dec_peak),
+      .dec_sat          (dec_sat),
+      .dec_satpulse     (dec_satpulse),
+      .dec_mid          (dec_mid),
+      .m_link_cand      (m_link_cand),
+      .m_link_veto_clear(m_link_veto_clear),
+      .s_link_cand      (s_link_cand),
+      .s_link_veto_clear(s_link_veto_clear)
   );
+
+  // The time estimate of the partner channels shares the reset of eb_cal.
+  generate
+    if (SLICE % 2 == 1) begin : g_subtime
+      eb_subtime #(
+          .SLICE(SLICE)
+      ) u_subtime (
+          .clk           (clk),
+          .rst_n         (rst_n[`EB_RESET_CAL]),
+          .tag_60        (tag_60),
+          .tag_76        (tag_76),
+          .tag_78        (tag_78),
+          .fir_y         (fir_y),
+          .fir_set       (fir_set),
+          .fir_corrected (fir_corrected),
+          .link_y        (s_link_y),
+          .link_corrected(s_link_corrected),
+          .sat_pulse     (sat_pulse),
+          .link_satpulse (s_link_satpulse),
+          .time_t        (time_t),
+          .time_ok       (time_ok)
+      );
+    end else begin : g_no_subtime
+      assign time_t  = {`EB_TIME_T_W{1'b0}};
+      assign time_ok = 1'b0;
+    end
+  endgenerate
 
   eb_cal #(
       .SLICE(SLICE)
@@ -365,6 +422,8 @@ module eb_slice #(
       .dec_sat     (dec_sat),
       .dec_satpulse(dec_satpulse),
       .dec_mid     (dec_mid),
+      .time_t      (time_t),
+      .time_ok     (time_ok),
       .result_word (result_word),
       .tower_et    (tower_et)
   );
@@ -409,5 +468,10 @@ module eb_slice #(
   end
 
   assign cfg_rdata = cfg_rdata_reg;
+
+  // pair link, every signal from a register of its unit
+  assign m_link_y = fir_y;
+  assign m_link_corrected = fir_corrected;
+  assign m_link_satpulse = sat_pulse;
 
 endmodule
