@@ -150,11 +150,6 @@ TARGET_TESTS := latency throughput efficiency_unsat efficiency_sat cycle_counts 
 TARGET_TESTS += efficiency_sets_unsat efficiency_sets_sat
 TARGET_TESTS += efficiency_os_unsat efficiency_os_sat time_resolution
 
-# The IV-03 frame checker builds the last payload word without tower-lane flag 4, so it fires on
-# the first frame of an oversampled crossing.
-OS_IV03_ISSUE := IV-03 checker expects tower-lane flag 4 clear in oversampled crossings
-$(foreach test,os_random os_saturated os_clip os_d_nonpositive efficiency_os_unsat efficiency_os_sat time_resolution,\
-  $(eval KNOWN_FAIL.$(test)_small := $(OS_IV03_ISSUE))$(eval KNOWN_FAIL.$(test)_large := $(OS_IV03_ISSUE)))
 $(foreach test,$(TARGET_TESTS),$(call sim_test, $(test)_small, tb_small, +TEST=$(test) $(TARGET_ARGS), $(TARGET_PULSES)/pulse_info.txt))
 $(foreach test,$(TARGET_TESTS),$(call sim_test, $(test)_large, tb_large, +TEST=$(test) $(TARGET_ARGS), $(TARGET_PULSES)/pulse_info.txt))
 test.throughput_small.timeout := 900

@@ -452,6 +452,7 @@ module eb_iv_frame_checker #(
           payload_next[lane][PAYLOAD_BITS-(item+1)*ET_W+:ET_W] = et[frame_bank][lane*TOWERS_PER_LANE+item];
         end
         payload_next[lane][7:5] = flags[frame_bank][lane];
+        payload_next[lane][4]   = tag_105[`EB_TAG_OVERSAMPLED];
       end
     end
   end
