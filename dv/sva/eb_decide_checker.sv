@@ -6,17 +6,22 @@
 `define EB_SVA_PORTS_OPEN 1'b1
 `endif
 
-module eb_decide_checker (
+module eb_decide_checker #(
+    parameter int SLICE = 0
+) (
     input logic                  clk,
     input logic                  unit_rst_n,
     input logic                  ports_open,
-    // only the phase, commit and valid fields of the tag are used
+    // only the phase, commit, valid and mode fields of the tag are used
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [ `EB_TAG_W-1:0] tag_76,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [`EB_VETO_W-1:0] veto,
     input logic                  dec_id,
-    input logic                  dec_mid
+    input logic                  dec_mid,
+    // the link from the primary, read by odd slices only
+    input logic                  link_cand,
+    input logic                  link_veto_clear
 );
 
   // Checks start once the reset has reached the unit. In the chip the ports
@@ -61,18 +66,24 @@ module eb_decide_checker (
 
   // align with the outputs at offset 78
   logic [1:0] valid_delay;
+  logic [1:0] oversampled_delay;
+  logic link_id_delay;
   logic [`EB_PHASE_W-1:0] channel_delay[2];
   logic [`EB_VETO_W-1:0] veto_delay[2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_delay <= 2'b00;
+      oversampled_delay <= 2'b00;
+      link_id_delay <= 1'b0;
       channel_delay[0] <= '0;
       channel_delay[1] <= '0;
       veto_delay[0] <= '0;
       veto_delay[1] <= '0;
     end else begin
       valid_delay <= {valid_delay[0], tag_valid};
+      oversampled_delay <= {oversampled_delay[0], tag_76[`EB_TAG_OVERSAMPLED]};
+      link_id_delay <= link_cand && link_veto_clear;
       channel_delay[0] <= tag_channel;
       channel_delay[1] <= channel_delay[0];
       veto_delay[0] <= veto_in_force;
@@ -130,18 +141,34 @@ module eb_decide_checker (
   assert property (@(posedge clk) dec_id |-> output_valid)
   else $error("eb_decide: id on a crossing from before reset");
 
+  // In an oversampled crossing the partner is identified only where its
+  // primary is, whatever its own counter and mask add.
+  a_partner_follows_primary :
+  assert property (@(posedge clk)
+      (SLICE % 2 == 1 && output_valid && oversampled_delay[1] && dec_id) |-> link_id_delay)
+  else
+    $error(
+        "eb_decide slice %0d: partner channel %0d identified without its primary",
+        SLICE,
+        output_channel
+    );
+
   // an id exactly at the end of a window
   c_id_at_window_end :
   cover property (@(posedge clk) output_valid && dec_id && channel_gap == channel_window + 1);
 
 endmodule
 
-bind eb_decide eb_decide_checker u_decide_checker (
-    .clk       (clk),
-    .unit_rst_n(rst_n),
-    .ports_open(`EB_SVA_PORTS_OPEN),
-    .tag_76    (tag_76),
-    .veto      (veto),
-    .dec_id    (dec_id),
-    .dec_mid   (dec_mid)
+bind eb_decide eb_decide_checker #(
+    .SLICE(SLICE)
+) u_decide_checker (
+    .clk            (clk),
+    .unit_rst_n     (rst_n),
+    .ports_open     (`EB_SVA_PORTS_OPEN),
+    .tag_76         (tag_76),
+    .veto           (veto),
+    .dec_id         (dec_id),
+    .dec_mid        (dec_mid),
+    .link_cand      (s_link_cand),
+    .link_veto_clear(s_link_veto_clear)
 );

@@ -13,6 +13,9 @@ dv/sva/eb_spy_checker.sv
 dv/sva/eb_bunch_learn_checker.sv
 dv/sva/eb_bunch_ped_checker.sv
 dv/sva/eb_decide_checker.sv
+dv/sva/eb_subtime_checker.sv
+dv/sva/eb_time_word_checker.sv
+dv/sva/eb_sum_checker.sv
 dv/sva/eb_invariants_checker.sv
 dv/sva/eb_readout_order_checker.sv
 dv/sva/eb_align_cover.sv
@@ -21,3 +24,4 @@ dv/sva/eb_slice_cover.sv
 dv/sva/eb_chip_cover.sv
 dv/sva/eb_bunch_ped_cover.sv
 dv/sva/eb_bunch_learn_cover.sv
+dv/sva/eb_oversampled_cover.sv

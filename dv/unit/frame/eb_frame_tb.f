@@ -5,4 +5,5 @@ rtl/eb_frame_lane.v
 rtl/eb_frame.v
 dv/sva/eb_frame_checker.sv
 dv/sva/eb_chip_cover.sv
+dv/sva/eb_sum_checker.sv
 dv/unit/frame/eb_frame_tb.sv
