@@ -105,6 +105,16 @@ Requirement identifiers
        crossings around them, the restart of the positions and the setup
        change for the correction, the settled flag, the set-block registers
        and their SLVERR words
+   * - FN-OS-01
+     - oversampled mode, time estimate: ``t`` rounded and limited to -8..+8,
+       each condition that leaves a crossing untimed, the time word
+   * - FN-OS-02
+     - oversampled mode, partner identification: taken from the primary
+       through the partner's own mask and veto counter, one counter for both
+       modes
+   * - FN-OS-03
+     - oversampled mode, commits: the mode of a crossing, the setup change of
+       the partner channels, sums, frame flag, rate meters and event header
    * - PF-01
      - latency: ET no later than 8 crossings after its peak sample's input word
    * - PF-02
