@@ -149,3 +149,9 @@ test.efficiency_bunch_large.timeout := 1800
 .PHONY: target-report
 target-report:
 	@$(PYTHON) dv/scripts/target_report.py $(wildcard $(BUILD)/test/*/log)
+
+# Faults of dv/sva/plants.tsv planted one at a time in scratch copies of the tree,
+# each of which must fire its properties
+.PHONY: sva-plants
+sva-plants:
+	@$(PYTHON) dv/scripts/plant_sva.py --scratch $(BUILD)/plants --ccache $(CCACHE_DIR)

@@ -24,6 +24,7 @@ module eb_subtime_checker (
     input logic [`EB_SUBTIME_N_W+1:0] remainder_2,
     input logic [`EB_SUBTIME_N_W+1:0] remainder_3,
     // offset 68
+    input logic [`EB_SUBTIME_H_W-1:0] h,
     input logic [`EB_SUBTIME_H_W-1:0] halved,
     input logic [   `EB_TIME_T_W-1:0] signed_time,
     // offset 78
@@ -139,8 +140,8 @@ module eb_subtime_checker (
   wire division_known = filled[STAGES-1] && divisor_delay[STAGES-1] != 0;
 
   a_h_value :
-  assert property (@(posedge clk) division_known |-> longint'(quotient_3) == h_expected)
-  else $error("eb_subtime: h = %0d, expected %0d", quotient_3, h_expected);
+  assert property (@(posedge clk) division_known |-> longint'(h) == h_expected)
+  else $error("eb_subtime: h = %0d, expected %0d", h, h_expected);
 
   a_m_bound :
   assert property (@(posedge clk) longint'(halved) <= LIMIT)
@@ -204,6 +205,7 @@ bind eb_subtime eb_subtime_checker u_subtime_checker (
     .remainder_1 (remainder_div_reg[1]),
     .remainder_2 (remainder_div_reg[2]),
     .remainder_3 (remainder_div_reg[3]),
+    .h           (h),
     .halved      (halved),
     .signed_time (signed_time),
     .time_t      (time_t),
