@@ -612,6 +612,17 @@ Formal proofs (``make formal``) cover IV-01 on ``eb_decide``, IV-02 on
 IV-03 on ``eb_frame`` with four slices. The same properties are bound as
 concurrent SVA in every simulation.
 
+The oversampled mode has bound checkers of its own. In odd slices they hold
+the division of ``eb_subtime`` stage by stage against ``floor(8|N|/D)``, the
+rounded ``t`` against the interface's formula and its range of -8 to +8, and
+the time word's zero fields, its time field against ``id'`` and its tower slot.
+They also hold every partner identification of an oversampled crossing to one
+of its primary, and the jet elements and total of ``eb_sum`` to sums that
+leave the odd slices out. Each of these properties was made to fire by a fault
+planted in a scratch copy of the RTL. ``dv/sva/plants.tsv`` lists the faults
+with the unit test that runs each and the properties that must fire, and
+``make sva-plants`` runs them again.
+
 IV-02 across the readout
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
