@@ -105,6 +105,16 @@ Requirement identifiers
        crossings around them, the restart of the positions and the setup
        change for the correction, the settled flag, the set-block registers
        and their SLVERR words
+   * - FN-OS-01
+     - oversampled mode, time estimate: ``t`` rounded and limited to -8..+8,
+       each condition that leaves a crossing untimed, the time word
+   * - FN-OS-02
+     - oversampled mode, partner identification: taken from the primary
+       through the partner's own mask and veto counter, one counter for both
+       modes
+   * - FN-OS-03
+     - oversampled mode, commits: the mode of a crossing, the setup change of
+       the partner channels, sums, frame flag, rate meters and event header
    * - PF-01
      - latency: ET no later than 8 crossings after its peak sample's input word
    * - PF-02
@@ -601,6 +611,17 @@ Formal proofs (``make formal``) cover IV-01 on ``eb_decide``, IV-02 on
 ``eb_accept_queue`` with a four-deep queue and across the whole readout, and
 IV-03 on ``eb_frame`` with four slices. The same properties are bound as
 concurrent SVA in every simulation.
+
+The oversampled mode has bound checkers of its own. In odd slices they hold
+the division of ``eb_subtime`` stage by stage against ``floor(8|N|/D)``, the
+rounded ``t`` against the interface's formula and its range of -8 to +8, and
+the time word's zero fields, its time field against ``id'`` and its tower slot.
+They also hold every partner identification of an oversampled crossing to one
+of its primary, and the jet elements and total of ``eb_sum`` to sums that
+leave the odd slices out. Each of these properties was made to fire by a fault
+planted in a scratch copy of the RTL. ``dv/sva/plants.tsv`` lists the faults
+with the unit test that runs each and the properties that must fire, and
+``make sva-plants`` runs them again.
 
 IV-02 across the readout
 ~~~~~~~~~~~~~~~~~~~~~~~~
