@@ -56,12 +56,11 @@ Units
      - spy memory, records sample or result words
    * - ``eb_subtime``
      - odd slice
-     - planned: time estimate of the oversampled mode, history of the late
-       filter outputs
+     - time estimate of the oversampled mode, history of the late filter
+       outputs
    * - ``eb_slice``
      - slice
-     - structural wrapper of the ten slice units (eleven in odd slices once
-       the oversampled mode is built)
+     - structural wrapper of the ten slice units (eleven in odd slices)
    * - ``eb_sum``
      - chip
      - jet elements and crossing total
@@ -114,11 +113,11 @@ pipeline by its offset: the data of crossing ``n``, channel ``c`` is at offset
      - ``peak[n]``, ``mid[n]``, ``y[n]`` from ``eb_peak``; ``sat[n]``,
        ``sat[n+1]``, ``satpulse[n]`` from ``eb_sat``
    * - 77
-     - pair link of the decision (planned oversampled mode)
+     - pair link of the decision (oversampled mode)
    * - 78
      - ``id[n]`` and flags, output of ``eb_decide``
    * - 78
-     - ``time_t``, ``time_ok``, output of ``eb_subtime`` (planned, odd slices)
+     - ``time_t``, ``time_ok``, output of ``eb_subtime`` (odd slices)
    * - 79
      - result word and tower ET, output of ``eb_cal``
    * - 105
@@ -529,11 +528,6 @@ registers of the request and of the answer hang on the branch of ``eb_regs``.
 Oversampled input mode
 ----------------------
 
-This section is the plan for the oversampled mode, which the interface
-specifies and this release does not build. Until it is built there is no
-``eb_subtime``, no pair link and no mode bit on the tag, and every slice runs
-in normal mode.
-
 In oversampled mode slice ``2p+1`` (the partner) measures the time of the
 pulses that slice ``2p`` (the primary) identifies. Its align, pedestal, filter
 and correction units run unchanged on the late samples of its lane. A new
@@ -701,15 +695,13 @@ division with one stage per bit. Because ``8|N|/D`` is twice the magnitude
        side, tests of the clip, the set and the correction
    * - 63
      - sign of ``N`` from the borrow of ``c - a``, ``|N|`` picked by it,
-       ``D > 0``, limit test ``|N| >= 2D`` (``h >= 16``) as two compares of
-       ``c - a`` and ``a - c`` with ``2D`` picked by the same sign, remainder
-       set to ``8|N|`` (19 bits)
+       ``D > 0``, remainder set to ``8|N|`` (19 bits)
    * - 64 to 67
      - quotient bits 3 to 0: the remainder is compared with ``D << k`` (20
        bits) and reduced when not smaller
    * - 68
-     - ``h`` limited to 15, ``m = (h + 1) >> 1``, sign of ``N`` applied, then a
-       delay line to offset 77
+     - ``m = (h + 1) >> 1``, sign of ``N`` applied, then a delay line to
+       offset 77
    * - 77
      - ``satpulse'[n]`` from the own ``eb_sat`` and ``link_satpulse``
        registered (both at offset 76), ``satpulse'[n-1]`` read from the
@@ -724,6 +716,12 @@ put a second carry chain or a zero test behind the first. That is deeper than
 the three-input add of the filter, which met the large build by a few
 picoseconds only. The pipeline has spare stages before offset 77, so the
 split costs no latency.
+
+A quotient of 16 or more needs no limit test of its own. Then ``8|N| >= 16D``,
+so every one of the four stages finds a remainder at least as large as its
+shifted divisor and sets its bit, which gives ``h = 15`` and ``m = 8``. The
+unit testbench and the bound checker compare ``h`` with ``min(floor(8|N|/D),
+15)`` in every crossing.
 
 ``eb_cal`` of an odd slice loads the time word at offset 79 when ``tag_78``
 shows an oversampled crossing, with ``timed = time_ok & dec_id``, which also
@@ -767,9 +765,9 @@ wider (about 105 flip-flops along the chain) and the readout ring 128 bits
 larger. No macro is added.
 
 The layout takes ``eb_slice`` with its default parameter, ``SLICE = 0``, which
-builds an even slice with no ``eb_subtime`` and no partner paths. Once the mode
-is built, ``eb_slice`` is also laid out, checked for equivalence and run from
-reset as an odd slice (``SLICE = 1``), and ``eb_subtime`` on its own, so that
+builds an even slice with no ``eb_subtime`` and no partner paths. ``eb_slice``
+is also laid out, checked for equivalence and run from reset as an odd slice
+(``SLICE = 1``, run ``eb_slice_odd``), and ``eb_subtime`` on its own, so that
 the estimate and the paths from the link are placed and timed.
 
 Reset
@@ -857,9 +855,10 @@ The number after a signal group is its offset.
        ``sample_word[15:0]``; 23: ``setup_changed``, ``setup_channel[3:0]``
    * - ``eb_fir``
      - ``tag_24``, 24: ``ped_d``, ``ped_mask``, ``pb_played`` (as
-       ``ped_played``); 56: ``corr[12:0]`` (signed)
-     - 60: ``fir_y[15:0]``, ``fir_m5``, ``fir_s[12:0]`` (signed), ``fir_t5``;
-       25: ``setup_changed``, ``setup_channel[3:0]``
+       ``ped_played``); 56: ``corr[12:0]`` (signed), ``corr_applied``
+     - 60: ``fir_y[15:0]``, ``fir_m5``, ``fir_s[12:0]`` (signed), ``fir_t5``,
+       ``fir_set[1:0]``, ``fir_corrected``; 25: ``setup_changed``,
+       ``setup_channel[3:0]``
    * - ``eb_sat``
      - ``tag_24``, 24: ``ped_raw``, ``ped_d``, ``ped_mask``;
        ``sat_code[13:0]``, ``veto[3:0]`` (shadow)
@@ -871,9 +870,12 @@ The number after a signal group is its offset.
      - ``tag_76``, 76: ``peak``, ``peak_mid``, ``peak_y``, ``sat_now``,
        ``sat_next``, ``sat_pulse``; ``decision_table[31:0]``, ``veto[3:0]``
        (shadow)
-     - 78: ``dec_id``, ``dec_peak``, ``dec_sat``, ``dec_satpulse``, ``dec_mid``
+     - 78: ``dec_id``, ``dec_peak``, ``dec_sat``, ``dec_satpulse``, ``dec_mid``;
+       77: ``m_link_cand``, ``m_link_veto_clear``; the odd slice's inputs
+       ``s_link_cand``, ``s_link_veto_clear`` (77)
    * - ``eb_cal``
-     - ``tag_60``, 60: ``fir_y``; ``tag_78``, 78: ``dec_*``
+     - ``tag_60``, 60: ``fir_y``; ``tag_78``, 78: ``dec_*``, ``time_t[4:0]``,
+       ``time_ok``
      - 79: ``result_word[15:0]``, ``tower_et[9:0]``
    * - ``eb_slice``
      - ``rst_n[9:0]``, one bit per unit, ``s_lane_data[15:0]``, taps 0, 20, 22,
@@ -882,9 +884,10 @@ The number after a signal group is its offset.
        slices and table port (see Bunch-position correction)
      - 24: ``sample_word``; 79: ``result_word``, ``tower_et``;
        ``lane_locked``, ``lane_error``, ``channel_error``; slice to engine,
-       ``table_ack``, ``table_rdata``
-   * - ``eb_subtime`` (planned)
-     - ``tag_60``, ``tag_77``; 60: ``fir_y``, ``fir_set[1:0]``,
+       ``table_ack``, ``table_rdata``; ``m_link_*`` and ``s_link_*`` (see Pair
+       link)
+   * - ``eb_subtime``
+     - ``tag_60``, ``tag_76``, ``tag_78``; 60: ``fir_y``, ``fir_set[1:0]``,
        ``fir_corrected``, ``link_y[15:0]``, ``link_corrected``; 76:
        ``sat_pulse``, ``link_satpulse``
      - 78: ``time_t[4:0]``, ``time_ok``

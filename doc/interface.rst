@@ -6,9 +6,8 @@ build), filters them, finds the bunch crossing of every pulse, calibrates it to 
 10-bit transverse energy, and ships the energies and 2x2 jet-element sums in
 fixed-latency frames. A triggered readout keeps the last 128 crossings of samples
 and results and ships a window of them for every Level-1 accept. An oversampled
-input mode, in which pairs of lanes carry samples taken at 80 MHz and the block
-also measures the time of every pulse inside its crossing, is specified here
-but not yet built.
+input mode, in which pairs of lanes carry samples taken at 80 MHz, also
+measures the time of every pulse inside its crossing.
 
 Everything the block shows at its ports and registers is defined here. The
 reference model and the tests are written from this document alone. Widths,
@@ -853,11 +852,6 @@ set holds the coefficients of set 0 after reset (``a2 = 1``, the others 0).
 Oversampled input mode
 ----------------------
 
-This mode is specified but not yet built in this release. The RTL has no
-``INPUT_MODE`` register yet, so a read or write of its address (0x008C)
-answers SLVERR and changes no state, as an unlisted address does, and the
-block always runs in normal mode.
-
 Some detector regions are read by ADCs that sample at 80 MHz, twice per
 crossing, so that the time of a pulse inside its crossing can be measured. In
 oversampled mode the input lanes work in pairs. Lane ``2p`` carries the samples
@@ -1500,7 +1494,7 @@ halfwords.
    * - 63:56
      - 0xEB
    * - 55:48
-     - format version, 0x02
+     - format version, 0x03
    * - 47:40
      - ECR count
    * - 39:16
@@ -1560,10 +1554,8 @@ halfwords.
 
 The set of the central crossing is kept beside the pipeline memory, written
 with the sample words of that crossing, so it is as intact as the rows of the
-window, and the mode will be kept with it. Format version 0x01 had zero in bits
-29:28. Bit 30 is zero in this release, because no crossing is oversampled, and
-the release that builds the oversampled mode will raise the format version to
-0x03.
+window, and the mode is kept with it. Format version 0x01 had zero in bits
+29:28, and version 0x02 had zero in bit 30.
 
 The records follow in global channel order. A record is the ``W`` sample words of
 crossings ``central - P`` onward, oldest first, then the result word of the
@@ -1825,8 +1817,7 @@ once.
      - INPUT_MODE
      - RW shadow
      - 0 oversampled (0), lanes work in pairs and partner channels send time
-       words; not yet in the RTL, which answers SLVERR here (see Oversampled
-       input mode)
+       words (see Oversampled input mode)
    * - 0x00A0 + 4w
      - LEARN_MASK
      - RW live
