@@ -648,6 +648,7 @@ class eb_test_os_skew extends eb_test_os_corner;
       end
     end
     accept_for(n);
+    run_crossings(40);
     drain();
 
     // on-time lanes at 7 to 14 cycles, the late words a crossing later at 0 to 7 cycles, and
