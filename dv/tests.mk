@@ -155,6 +155,8 @@ TARGET_TESTS += efficiency_os_unsat efficiency_os_sat time_resolution
 OS_IV03_ISSUE := IV-03 checker expects tower-lane flag 4 clear in oversampled crossings
 $(foreach test,os_random os_saturated os_clip os_d_nonpositive efficiency_os_unsat efficiency_os_sat time_resolution,\
   $(eval KNOWN_FAIL.$(test)_small := $(OS_IV03_ISSUE))$(eval KNOWN_FAIL.$(test)_large := $(OS_IV03_ISSUE)))
+$(foreach test,os_late_errors os_skew os_set_change os_corr_one os_mode_commit os_reset os_ring_overwrite,\
+  $(eval KNOWN_FAIL.$(test)_small := $(OS_IV03_ISSUE))$(eval KNOWN_FAIL.$(test)_large := $(OS_IV03_ISSUE)))
 $(foreach test,$(TARGET_TESTS),$(call sim_test, $(test)_small, tb_small, +TEST=$(test) $(TARGET_ARGS), $(TARGET_PULSES)/pulse_info.txt))
 $(foreach test,$(TARGET_TESTS),$(call sim_test, $(test)_large, tb_large, +TEST=$(test) $(TARGET_ARGS), $(TARGET_PULSES)/pulse_info.txt))
 test.throughput_small.timeout := 900
