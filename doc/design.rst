@@ -83,6 +83,10 @@ Units
    * - ``eb_reset_tree``
      - chip
      - reset branches of the units, gate of the transfer ports
+   * - ``eb_slice_array``
+     - chip
+     - the slices, pair links, table request register, OR of the slice
+       outputs to ``eb_regs`` and ``eb_bunch_learn``
    * - ``eb_top``
      - chip
      - wiring, port gates
@@ -174,8 +178,8 @@ Configuration bus
 Each unit decodes the words it owns (``EB_WORD_*``) and registers its read data
 one cycle after ``cfg_read``, zero when not addressed. ``eb_slice`` ORs its units
 and registers again, so a slice answers two cycles after ``cfg_read``.
-``eb_top`` ORs the slices and registers once more, so ``eb_regs`` sees read data
-three cycles after it issues ``cfg_read``. ``eb_regs`` decides SLVERR from the
+``eb_slice_array`` ORs the slices and registers once more, so ``eb_regs`` sees
+read data three cycles after it issues ``cfg_read``. ``eb_regs`` decides SLVERR from the
 address map before it uses the bus.
 
 Shadow and active copies of a per-channel setting sit in the unit that uses it.
@@ -406,7 +410,7 @@ Learning engine
 
 The slices present the learning channel's ``fir_s`` and ``fir_t5`` at offset
 61 (``learn_s``, ``learn_taint``, ``learn_strobe``) and zero in every other
-cycle, so ``eb_top`` ORs them over the slices. ``eb_bunch_learn`` registers the
+cycle, so ``eb_slice_array`` ORs them over the slices. ``eb_bunch_learn`` registers the
 OR and works at offset 62. It keeps one sum per crossing number (25 bits in a
 39-bit word of an ``eb_ram_1p`` of 4,096 words, two ``fakeram7_2048x39``), read
 and written once per crossing. Its boundary decision is made at offset 62 of
@@ -498,7 +502,7 @@ Interfaces
    * - ``install_write``, ``install_crossing[11:0]``, ``install_value[12:0]``
      - one install write of the installing channel
 
-.. list-table:: Slice to engine (zero when idle, ORed in ``eb_top``)
+.. list-table:: Slice to engine (zero when idle, ORed in ``eb_slice_array``)
    :header-rows: 1
 
    * - Signal
@@ -521,10 +525,12 @@ Interfaces
      - the access, held with the request
    * - ``table_ack``, ``table_rdata[12:0]``
      - one-cycle answer of the addressed slice (read data or write
-       acknowledgement), zero elsewhere, ORed and registered in ``eb_top``
+       acknowledgement), zero elsewhere, ORed and registered in
+       ``eb_slice_array``
 
-``eb_top`` registers the table request once on its way to the slices. The
-registers of the request and of the answer hang on the branch of ``eb_regs``.
+``eb_slice_array`` registers the table request once on its way to the slices.
+The registers of the request and of the answer hang on the branch of
+``eb_regs``.
 
 Oversampled input mode
 ----------------------
@@ -559,8 +565,8 @@ mode commit.
 Pair link
 ~~~~~~~~~
 
-``eb_top`` wires the link outputs of slice ``2p`` to the link inputs of slice
-``2p+1``. The link inputs of even slices are tied to zero and the link outputs
+``eb_slice_array`` wires the link outputs of slice ``2p`` to the link inputs of
+slice ``2p+1``. The link inputs of even slices are tied to zero and the link outputs
 of odd slices are left open. Every link signal leaves a register of the
 primary, so the wire between the two slices is the only thing on its path
 before the partner's logic.
@@ -778,10 +784,10 @@ Reset
 ``rst_n`` drives nothing but ``eb_reset_tree``, which has one branch for every
 slice and one each for ``eb_timing``, ``eb_tag_chain``, ``eb_sum``,
 ``eb_frame``, ``eb_readout``, ``eb_regs`` and ``eb_bunch_learn``. The read
-data register of the configuration bus in ``eb_top`` hangs on the branch of
-``eb_regs``. A branch has two register stages: stage 1 samples ``rst_n``,
-stage 2 samples stage 1 and is the synchronous reset of its unit, which gets
-it on its own ``rst_n`` port.
+data register of the configuration bus and the registers of the table port in
+``eb_slice_array`` hang on the branch of ``eb_regs``. A branch has two register
+stages: stage 1 samples ``rst_n``, stage 2 samples stage 1 and is the
+synchronous reset of its unit, which gets it on its own ``rst_n`` port.
 With ``rst_n`` low in cycle ``t`` the units are reset by the edge that ends
 cycle ``t + 2``. Every branch has the same depth, so all units enter and leave
 reset in the same cycle, and the bunch-pattern and accept ports between units

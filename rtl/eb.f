@@ -30,6 +30,7 @@ rtl/eb_playback.v
 rtl/eb_spy.v
 rtl/eb_bunch_ped.v
 rtl/eb_slice.v
+rtl/eb_slice_array.v
 rtl/eb_sum.v
 rtl/eb_frame_lane.v
 rtl/eb_frame.v

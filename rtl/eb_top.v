@@ -1,12 +1,11 @@
 // Eyebright-PPR top level. The timing unit makes the tag of the current cycle
-// and the tag chain carries it past every stage. The slices run in lockstep
-// and hand their sample words to the readout and their results to the sums,
-// the framing, the readout and the rate meters. The register block reaches
-// the slices over one configuration bus, whose read data is ORed here. The
-// learning engine of the bunch-position correction takes the learning
-// samples of the slices, ORed here too, and sends its install writes to all.
-// rst_n drives only the reset tree, and the transfer ports stay closed while
-// the reset passes through it.
+// and the tag chain carries it past every stage. The slices run in lockstep in
+// eb_slice_array and hand their sample words to the readout and their results
+// to the sums, the framing, the readout and the rate meters. The register block
+// reaches the slices over one configuration bus, and the learning engine of the
+// bunch-position correction sends its install writes to all of them. rst_n
+// drives only the reset tree, and the transfer ports stay closed while the
+// reset passes through it.
 `include "eb_defs.vh"
 
 module eb_top #(
@@ -150,8 +149,7 @@ module eb_top #(
   wire [`EB_CFG_ADDR_W-1:0] cfg_addr;
   wire [31:0] cfg_wdata;
   wire [3:0] cfg_wstrb;
-  wire [NUM_SLICES*32-1:0] slice_rdata;
-  reg [31:0] cfg_rdata_reg;
+  wire [31:0] cfg_rdata;
 
   // shadow settings from the register block
   wire [`EB_CROSSING_W-1:0] orbit_length;
@@ -238,12 +236,9 @@ module eb_top #(
   wire [NUM_SLICES*`EB_LANE_W-1:0] sample_word;
   wire [NUM_SLICES*`EB_LANE_W-1:0] result_word;
   wire [NUM_SLICES*`EB_ET_W-1:0] tower_et;
-  wire [NUM_SLICES-1:0] lane_locked;
-  wire [NUM_SLICES-1:0] lane_error;
-  wire [NUM_SLICES-1:0] channel_error;
-  wire all_lanes_locked = &lane_locked;
-  wire any_lane_error = |lane_error;
-  wire any_channel_error = |channel_error;
+  wire all_lanes_locked;
+  wire any_lane_error;
+  wire any_channel_error;
 
   // sums
   wire [NUM_SLICES*`EB_CHANNELS_PER_SLICE/4*`EB_JET_W-1:0] jet_element;
@@ -273,12 +268,12 @@ module eb_top #(
   wire [`EB_CROSSING_W-1:0] install_crossing;
   wire [`EB_CORR_W-1:0] install_value;
 
-  // slices to the engine, slice 0 in the low bits
-  wire [NUM_SLICES-1:0] slice_learn_strobe;
-  wire [NUM_SLICES*`EB_CORR_W-1:0] slice_learn_s;
-  wire [NUM_SLICES-1:0] slice_learn_taint;
-  wire [NUM_SLICES-1:0] slice_gate_changed;
-  wire [NUM_SLICES-1:0] slice_install_changed;
+  // slices to the engine, ORed over the slices
+  wire learn_strobe_any;
+  wire [`EB_CORR_W-1:0] learn_s_any;
+  wire learn_taint_any;
+  wire gate_changed_any;
+  wire install_changed_any;
 
   // table port of the register block
   wire table_req;
@@ -288,8 +283,8 @@ module eb_top #(
   wire [`EB_CROSSING_W-1:0] table_crossing;
   wire [`EB_CORR_W-1:0] table_wdata;
   wire [`EB_CORR_W-1:0] table_wmask;
-  wire [NUM_SLICES-1:0] slice_table_ack;
-  wire [NUM_SLICES*`EB_CORR_W-1:0] slice_table_rdata;
+  wire table_ack;
+  wire [`EB_CORR_W-1:0] table_rdata;
 
   eb_timing u_timing (
       .clk                (clk),
@@ -354,213 +349,79 @@ module eb_top #(
       .tag_taps(tag_taps)
   );
 
-  // Table requests reach every slice through one register stage, on the
-  // branch of the register block like the rest of its table port.
-  reg table_req_reg;
-  reg table_write_reg;
-  reg [3:0] table_slice_reg;
-  reg [3:0] table_channel_reg;
-  reg [`EB_CROSSING_W-1:0] table_crossing_reg;
-  reg [`EB_CORR_W-1:0] table_wdata_reg;
-  reg [`EB_CORR_W-1:0] table_wmask_reg;
-
-  always @(posedge clk) begin
-    if (!unit_rst_n[UNIT_REGS]) begin
-      table_req_reg <= 1'b0;
-    end else begin
-      table_req_reg <= table_req;
-    end
-  end
-
-  always @(posedge clk) begin
-    table_write_reg <= table_write;
-    table_slice_reg <= table_slice;
-    table_channel_reg <= table_channel;
-    table_crossing_reg <= table_crossing;
-    table_wdata_reg <= table_wdata;
-    table_wmask_reg <= table_wmask;
-  end
-
-  // pair links, one per pair of slices
-  wire [NUM_SLICES/2*`EB_Y_W-1:0] link_y;
-  wire [NUM_SLICES/2-1:0] link_corrected;
-  wire [NUM_SLICES/2-1:0] link_satpulse;
-  wire [NUM_SLICES/2-1:0] link_cand;
-  wire [NUM_SLICES/2-1:0] link_veto_clear;
-
-  genvar s;
-  generate
-    for (s = 0; s < NUM_SLICES; s = s + 1) begin : gen_slice
-      // the link outputs of an odd slice are left open
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [`EB_Y_W-1:0] m_link_y;
-      wire m_link_corrected;
-      wire m_link_satpulse;
-      wire m_link_cand;
-      wire m_link_veto_clear;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [`EB_Y_W-1:0] s_link_y;
-      wire s_link_corrected;
-      wire s_link_satpulse;
-      wire s_link_cand;
-      wire s_link_veto_clear;
-
-      if (s % 2 == 0) begin : g_primary
-        assign link_y[s/2*`EB_Y_W+:`EB_Y_W] = m_link_y;
-        assign link_corrected[s/2] = m_link_corrected;
-        assign link_satpulse[s/2] = m_link_satpulse;
-        assign link_cand[s/2] = m_link_cand;
-        assign link_veto_clear[s/2] = m_link_veto_clear;
-        assign s_link_y = {`EB_Y_W{1'b0}};
-        assign s_link_corrected = 1'b0;
-        assign s_link_satpulse = 1'b0;
-        assign s_link_cand = 1'b0;
-        assign s_link_veto_clear = 1'b0;
-      end else begin : g_partner
-        assign s_link_y = link_y[s/2*`EB_Y_W+:`EB_Y_W];
-        assign s_link_corrected = link_corrected[s/2];
-        assign s_link_satpulse = link_satpulse[s/2];
-        assign s_link_cand = link_cand[s/2];
-        assign s_link_veto_clear = link_veto_clear[s/2];
-      end
-
-      eb_slice #(
-          .SLICE(s)
-      ) u_slice (
-          .clk              (clk),
-          .rst_n            (slice_rst_n[s*`EB_SLICE_RESETS+:`EB_SLICE_RESETS]),
-          .s_lane_data      (s_lane_data[s*`EB_LANE_W+:`EB_LANE_W]),
-          .tag_0            (tag_0),
-          .tag_20           (tag_20),
-          .tag_22           (tag_22),
-          .tag_23           (tag_23),
-          .tag_24           (tag_24),
-          .tag_50           (tag_50),
-          .tag_52           (tag_52),
-          .tag_53           (tag_53),
-          .tag_60           (tag_60),
-          .tag_76           (tag_76),
-          .tag_78           (tag_78),
-          .tag_79           (tag_79),
-          .orbit_length     (orbit_length_active),
-          .clear_flags      (clear_flags),
-          .clear_counters   (clear_counters),
-          .sat_code         (sat_code),
-          .veto             (veto),
-          .decision_table   (decision_table),
-          .spy_source       (spy_source),
-          .spy_on_accept    (spy_on_accept),
-          .spy_on_test_pulse(spy_on_test_pulse),
-          .spy_post         (spy_post),
-          .playback_enable  (playback_enable),
-          .playback_length  (playback_length),
-          .spy_trigger      (spy_trigger),
-          .spy_arm          (spy_arm),
-          .acc_valid        (acc_valid),
-          .tp_fire          (tp_fire),
-          .cfg_write        (cfg_write),
-          .cfg_read         (cfg_read),
-          .cfg_set_write    (cfg_set_write),
-          .cfg_set_read     (cfg_set_read),
-          .cfg_addr         (cfg_addr),
-          .cfg_wdata        (cfg_wdata),
-          .cfg_wstrb        (cfg_wstrb),
-          .cfg_rdata        (slice_rdata[s*32+:32]),
-          .learn_valid      (learn_valid),
-          .learn_slice      (learn_slice),
-          .learn_channel    (learn_channel),
-          .install_start    (install_start),
-          .install_slice    (install_slice),
-          .install_channel  (install_channel),
-          .install_write    (install_write),
-          .install_crossing (install_crossing),
-          .install_value    (install_value),
-          .table_req        (table_req_reg),
-          .table_write      (table_write_reg),
-          .table_slice      (table_slice_reg),
-          .table_channel    (table_channel_reg),
-          .table_crossing   (table_crossing_reg),
-          .table_wdata      (table_wdata_reg),
-          .table_wmask      (table_wmask_reg),
-          .learn_strobe     (slice_learn_strobe[s]),
-          .learn_s          (slice_learn_s[s*`EB_CORR_W+:`EB_CORR_W]),
-          .learn_taint      (slice_learn_taint[s]),
-          .gate_changed     (slice_gate_changed[s]),
-          .install_changed  (slice_install_changed[s]),
-          .table_ack        (slice_table_ack[s]),
-          .table_rdata      (slice_table_rdata[s*`EB_CORR_W+:`EB_CORR_W]),
-          .sample_word      (sample_word[s*`EB_LANE_W+:`EB_LANE_W]),
-          .result_word      (result_word[s*`EB_LANE_W+:`EB_LANE_W]),
-          .tower_et         (tower_et[s*`EB_ET_W+:`EB_ET_W]),
-          .lane_locked      (lane_locked[s]),
-          .lane_error       (lane_error[s]),
-          .channel_error    (channel_error[s]),
-          .m_link_y         (m_link_y),
-          .m_link_corrected (m_link_corrected),
-          .m_link_satpulse  (m_link_satpulse),
-          .m_link_cand      (m_link_cand),
-          .m_link_veto_clear(m_link_veto_clear),
-          .s_link_y         (s_link_y),
-          .s_link_corrected (s_link_corrected),
-          .s_link_satpulse  (s_link_satpulse),
-          .s_link_cand      (s_link_cand),
-          .s_link_veto_clear(s_link_veto_clear)
-      );
-    end
-  endgenerate
-
-  // slice read data, third register of the read path
-  reg [31:0] slice_rdata_any;
-  integer slice;
-
-  always @(*) begin
-    slice_rdata_any = 32'd0;
-    for (slice = 0; slice < NUM_SLICES; slice = slice + 1) begin
-      slice_rdata_any = slice_rdata_any | slice_rdata[slice*32+:32];
-    end
-  end
-
-  // on the branch of the register block, whose read path it belongs to
-  always @(posedge clk) begin
-    if (!unit_rst_n[UNIT_REGS]) begin
-      cfg_rdata_reg <= 32'd0;
-    end else begin
-      cfg_rdata_reg <= slice_rdata_any;
-    end
-  end
-
-  // Learning samples and setup reports of the slices are zero except in the
-  // one slice concerned, so they are ORed. The engine registers them.
-  wire learn_strobe_any = |slice_learn_strobe;
-  wire learn_taint_any = |slice_learn_taint;
-  wire gate_changed_any = |slice_gate_changed;
-  wire install_changed_any = |slice_install_changed;
-  wire table_ack_any = |slice_table_ack;
-  reg [`EB_CORR_W-1:0] learn_s_any;
-  reg [`EB_CORR_W-1:0] table_rdata_any;
-
-  always @(*) begin
-    learn_s_any = {`EB_CORR_W{1'b0}};
-    table_rdata_any = {`EB_CORR_W{1'b0}};
-    for (slice = 0; slice < NUM_SLICES; slice = slice + 1) begin
-      learn_s_any = learn_s_any | slice_learn_s[slice*`EB_CORR_W+:`EB_CORR_W];
-      table_rdata_any = table_rdata_any | slice_table_rdata[slice*`EB_CORR_W+:`EB_CORR_W];
-    end
-  end
-
-  // table answer, registered on the way back to the register block
-  reg table_ack_reg;
-  reg [`EB_CORR_W-1:0] table_rdata_reg;
-
-  always @(posedge clk) begin
-    if (!unit_rst_n[UNIT_REGS]) begin
-      table_ack_reg   <= 1'b0;
-      table_rdata_reg <= {`EB_CORR_W{1'b0}};
-    end else begin
-      table_ack_reg   <= table_ack_any;
-      table_rdata_reg <= table_rdata_any;
-    end
-  end
+  eb_slice_array #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_slice_array (
+      .clk              (clk),
+      .slice_rst_n      (slice_rst_n),
+      .regs_rst_n       (unit_rst_n[UNIT_REGS]),
+      .s_lane_data      (s_lane_data),
+      .tag_0            (tag_0),
+      .tag_20           (tag_20),
+      .tag_22           (tag_22),
+      .tag_23           (tag_23),
+      .tag_24           (tag_24),
+      .tag_50           (tag_50),
+      .tag_52           (tag_52),
+      .tag_53           (tag_53),
+      .tag_60           (tag_60),
+      .tag_76           (tag_76),
+      .tag_78           (tag_78),
+      .tag_79           (tag_79),
+      .orbit_length     (orbit_length_active),
+      .clear_flags      (clear_flags),
+      .clear_counters   (clear_counters),
+      .sat_code         (sat_code),
+      .veto             (veto),
+      .decision_table   (decision_table),
+      .spy_source       (spy_source),
+      .spy_on_accept    (spy_on_accept),
+      .spy_on_test_pulse(spy_on_test_pulse),
+      .spy_post         (spy_post),
+      .playback_enable  (playback_enable),
+      .playback_length  (playback_length),
+      .spy_trigger      (spy_trigger),
+      .spy_arm          (spy_arm),
+      .acc_valid        (acc_valid),
+      .tp_fire          (tp_fire),
+      .cfg_write        (cfg_write),
+      .cfg_read         (cfg_read),
+      .cfg_set_write    (cfg_set_write),
+      .cfg_set_read     (cfg_set_read),
+      .cfg_addr         (cfg_addr),
+      .cfg_wdata        (cfg_wdata),
+      .cfg_wstrb        (cfg_wstrb),
+      .cfg_rdata        (cfg_rdata),
+      .learn_valid      (learn_valid),
+      .learn_slice      (learn_slice),
+      .learn_channel    (learn_channel),
+      .install_start    (install_start),
+      .install_slice    (install_slice),
+      .install_channel  (install_channel),
+      .install_write    (install_write),
+      .install_crossing (install_crossing),
+      .install_value    (install_value),
+      .learn_strobe     (learn_strobe_any),
+      .learn_s          (learn_s_any),
+      .learn_taint      (learn_taint_any),
+      .gate_changed     (gate_changed_any),
+      .install_changed  (install_changed_any),
+      .table_req        (table_req),
+      .table_write      (table_write),
+      .table_slice      (table_slice),
+      .table_channel    (table_channel),
+      .table_crossing   (table_crossing),
+      .table_wdata      (table_wdata),
+      .table_wmask      (table_wmask),
+      .table_ack        (table_ack),
+      .table_rdata      (table_rdata),
+      .sample_word      (sample_word),
+      .result_word      (result_word),
+      .tower_et         (tower_et),
+      .all_lanes_locked (all_lanes_locked),
+      .any_lane_error   (any_lane_error),
+      .any_channel_error(any_channel_error)
+  );
 
   eb_bunch_learn #(
       .NUM_SLICES(NUM_SLICES)
@@ -688,7 +549,7 @@ module eb_top #(
       .cfg_addr            (cfg_addr),
       .cfg_wdata           (cfg_wdata),
       .cfg_wstrb           (cfg_wstrb),
-      .cfg_rdata           (cfg_rdata_reg),
+      .cfg_rdata           (cfg_rdata),
       .orbit_length        (orbit_length),
       .set_limits          (set_limits),
       .input_mode          (input_mode),
@@ -757,8 +618,8 @@ module eb_top #(
       .table_crossing      (table_crossing),
       .table_wdata         (table_wdata),
       .table_wmask         (table_wmask),
-      .table_ack           (table_ack_reg),
-      .table_rdata         (table_rdata_reg),
+      .table_ack           (table_ack),
+      .table_rdata         (table_rdata),
       .learn_collecting    (learn_collecting),
       .learn_installing    (learn_installing),
       .learn_status_channel(learn_status_channel),

@@ -40,6 +40,9 @@ SYNTH_UNIT_RUNS := $(filter-out $(TOP),$(RTL_MODULES))
 # the block one by one, the chip-level ones at the size of the small build.
 CHIP_UNITS := eb_sum eb_frame eb_readout eb_regs eb_bunch_learn
 $(foreach unit,$(CHIP_UNITS),$(eval unit_params.$(unit) := $(build_params.small)))
+# One pair of slices is enough for the slice array on its own, because the
+# builds hold it whole.
+unit_params.eb_slice_array := NUM_SLICES=2
 # An odd slice holds eb_subtime and the partner paths, which the default
 # parameters (an even slice) leave out, so it is laid out as a run of its own.
 run_module.eb_slice_odd := eb_slice

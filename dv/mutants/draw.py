@@ -75,7 +75,7 @@ DRAWS = [
             "spy": {"test": "spy", "files": ["rtl/eb_spy.v"]},
             "playback": {"test": "spy", "files": ["rtl/eb_playback.v"]},
             "slice": {"test": "top_smoke_small", "files": ["rtl/eb_slice.v"]},
-            "top": {"test": "top_smoke_small", "files": ["rtl/eb_top.v"]},
+            "top": {"test": "top_smoke_small", "files": ["rtl/eb_slice_array.v", "rtl/eb_top.v"]},
         },
     },
     {
@@ -108,7 +108,7 @@ DRAWS = [
             "regs": {"test": "regs", "files": ["rtl/eb_regs.v"], "since": "09ec33c"},
             "timing": {"test": "timing", "files": ["rtl/eb_timing.v"], "since": "09ec33c"},
             "slice": {"test": "bunch_length_small", "files": ["rtl/eb_slice.v"], "since": "09ec33c"},
-            "top": {"test": "bunch_length_small", "files": ["rtl/eb_top.v"], "since": "09ec33c"},
+            "top": {"test": "bunch_length_small", "files": ["rtl/eb_slice_array.v", "rtl/eb_top.v"], "since": "09ec33c"},
         },
     },
     {
@@ -139,7 +139,7 @@ DRAWS = [
                 "since": "adedcbf",
             },
             "slice": {"test": "sets_random_small", "files": ["rtl/eb_slice.v"], "since": "adedcbf"},
-            "top": {"test": "sets_random_small", "files": ["rtl/eb_top.v"], "since": "adedcbf"},
+            "top": {"test": "sets_random_small", "files": ["rtl/eb_slice_array.v", "rtl/eb_top.v"], "since": "adedcbf"},
             "reset_tree": {"test": "reset_pulse_small", "files": ["rtl/eb_reset_tree.v"]},
         },
     },
