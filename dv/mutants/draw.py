@@ -143,6 +143,37 @@ DRAWS = [
             "reset_tree": {"test": "reset_pulse_small", "files": ["rtl/eb_reset_tree.v"]},
         },
     },
+    {
+        "draw": 6,
+        "seed": "eyebright-ppr mutants draw 6",
+        "control": 15,
+        "datapath": 15,
+        "units": {
+            "subtime": {"test": "subtime", "files": ["rtl/eb_subtime.v"]},
+            "calibration": {"test": "subtime", "files": ["rtl/eb_cal.v"], "since": "915e385"},
+            "decide": {"test": "pair_decide", "files": ["rtl/eb_decide.v"], "since": "915e385"},
+            "bunch_ped": {"test": "bunch_ped_odd", "files": ["rtl/eb_bunch_ped.v"], "since": "915e385"},
+            "fir": {"test": "fir", "files": ["rtl/eb_fir.v"], "since": "915e385"},
+            "timing": {"test": "timing", "files": ["rtl/eb_timing.v"], "since": "915e385"},
+            "regs": {
+                "test": "regs",
+                "files": ["rtl/eb_regs.v", "rtl/eb_regs_map.v", "rtl/eb_regs_shadow.v", "rtl/eb_rate_meter.v"],
+                "since": "915e385",
+            },
+            "frame_large": {"test": "frame_large", "files": ["rtl/eb_sum.v", "rtl/eb_frame.v"], "since": "915e385"},
+            "readout": {
+                "test": "readout",
+                "files": ["rtl/eb_pipe_mem.v", "rtl/eb_copy_engine.v", "rtl/eb_event_out.v", "rtl/eb_readout.v"],
+                "since": "915e385",
+            },
+            "slice": {
+                "test": "os_corr_one_small",
+                "files": ["rtl/eb_slice.v", "rtl/eb_slice_array.v"],
+                "since": "915e385",
+            },
+            "top": {"test": "os_corr_one_small", "files": ["rtl/eb_top.v"], "since": "915e385"},
+        },
+    },
 ]
 
 
