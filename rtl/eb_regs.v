@@ -136,7 +136,7 @@ module eb_regs #(
 
   // release 1.2
   localparam [3:0] VERSION_MAJOR = 4'd1;
-  localparam [3:0] VERSION_MINOR = 4'd2;
+  localparam [3:0] VERSION_MINOR = 4'd3;
 
   localparam [31:0] ID_VALUE = {16'hEB50, SLICE_COUNT, VERSION_MAJOR, VERSION_MINOR};
 
