@@ -12,8 +12,7 @@ R30 were found when that mode was written into the specification, and a review
 of that specification added cases R31 to R36. Each row
 gives the failing case, its severity, the fix that is now in the
 specification, and the test or run that covers it. Every test named here is in
-the suite, except the tests marked planned, which cover the oversampled mode
-and are not yet written.
+the suite.
 
 .. list-table::
    :header-rows: 1
@@ -231,7 +230,8 @@ and are not yet written.
        mode, so one counter serves the channel in both modes. The
        specification lists the crossings after a mode change where partner
        and primary differ (changed by case R29).
-     - ``oversampled_mode_commit`` (planned)
+     - ``os_mode_commit``, ``pair_decide``, ``make formal``
+       (``eb_decide_pair.prove``)
    * - R25
      - L1 = 2, crossing n-1 empty (set 0) and n the first of a train (set 1),
        a pulse centred on n. With set 1 throughout, a = c = 700 and b = 1000,
@@ -240,7 +240,7 @@ and are not yet written.
      - medium
      - A crossing is untimed when ``y'[n-1]`` and ``y'[n]`` were computed
        with different sets.
-     - ``oversampled_sets`` (planned)
+     - ``os_set_change``
    * - R26
      - A pulse at 1.05 times full scale that peaks near a late sampling
        instant. The late sample clips by 5 %, the on-time samples stay below
@@ -251,7 +251,7 @@ and are not yet written.
        leaves the crossing untimed, and so does a masked one, because a
        partner with a masked late sample in its window is not identified. The
        partner keeps its saturation bits in its history.
-     - ``oversampled_saturation`` (planned)
+     - ``os_saturated``, ``os_primary_saturated``, ``os_late_errors``
    * - R27
      - A mode commit clears the partner's installed bit but not the primary's,
        and relearning takes up to 5.5 s at k = 8. Meanwhile b is corrected by
@@ -264,7 +264,7 @@ and are not yet written.
        the primary's bit for every crossing. Asking only that both channels
        agree at n-1 and at n would pass a boundary where both change
        together.
-     - ``oversampled_correction`` (planned)
+     - ``os_corr_one``
    * - R28
      - An on-time lane at a legal skew of 8 cycles. Its late words, sent as
        soon as they are sampled, arrive at 15.5 cycles, outside the window, so
@@ -275,7 +275,7 @@ and are not yet written.
        allows an on-time skew of at most 6 cycles for late words sent as soon
        as they are sampled, and 7 to 14 when the late words go one crossing
        later with a partner coarse delay one smaller (changed by case R31).
-     - ``oversampled_skew`` (planned)
+     - ``os_skew``
    * - R29
      - Veto window 2, a mode commit at B after the partner identified B-1 on
        its own samples, and a primary candidate at every second crossing from
@@ -289,7 +289,8 @@ and are not yet written.
        and its counter at zero) and passes it through the partner's own
        counter. The two then differ only while the partner's counter runs
        from its own last identification, at most VETO crossings after B.
-     - ``oversampled_veto_train`` (planned)
+     - ``os_veto_train``, ``pair_decide``, ``make formal``
+       (``eb_decide_pair.prove``)
    * - R30
      - A commit at B doubles the coefficients of a pair. For a pulse centred
        on B-2 the new coefficients give a = c = 600 and b = 1000, but
@@ -300,7 +301,7 @@ and are not yet written.
        around a commit (R5), the estimate uses the values as they were
        computed, and the specification lists the crossing so that the model
        reproduces it. Such commits are rare and timed by software.
-     - ``oversampled_filter_commit`` (planned)
+     - ``os_filter_commit``
    * - R31
      - An on-time lane at skew 10 whose late words go one crossing later, so
        slot m of the late lane holds the late sample of m-1. With the primary
@@ -311,7 +312,7 @@ and are not yet written.
      - high
      - The partner's coarse delay is one crossing smaller than its
        primary's, and the primary's is at least 1 in that arrangement.
-     - ``oversampled_skew_delayed`` (planned)
+     - ``os_skew``
    * - R32
      - Any event, and any access of address 0x008C, in this release. The
        specification gave format version 0x03 in header beat 0 and listed
@@ -320,11 +321,12 @@ and are not yet written.
        SLVERR there. A test written from the specification fails on every
        event.
      - medium
-     - The specification says at the start of the mode that it is not yet
-       built, that 0x008C answers SLVERR and changes no state like an
-       unlisted address, and that events keep version 0x02 with bit 30 zero
-       until the release that builds the mode raises it to 0x03.
-     - ``input_mode_absent`` (planned)
+     - While the mode was not built, the specification said so, with 0x008C
+       answering SLVERR and events at version 0x02. The release that builds
+       the mode answers OKAY at 0x008C and sends version 0x03 with the mode
+       in bit 30.
+     - ``regs``, ``readout``, and every top-level test that compares events
+       (version 0x03)
    * - R33
      - Stage 62 of ``eb_subtime`` formed ``N = c - a`` and then ``|N|`` by
        negating it, and ``D = 2b - a - c`` and then ``D > 0``, in one cycle.
@@ -334,10 +336,11 @@ and are not yet written.
        total missed by 1 ps while it was a three-input add.
      - medium
      - Stage 62 forms ``c - a``, ``a - c`` and ``D`` side by side. Stage 63
-       picks ``|N|`` and the sign by the borrow, tests ``D > 0`` and makes the
-       limit test as two compares picked by the sign. The result still
-       leaves at offset 78.
-     - synthesis of the odd slice (planned)
+       picks ``|N|`` and the sign by the borrow and tests ``D > 0``. The limit
+       needs no compare of its own, because the four division stages give
+       ``h = 15`` for every quotient of 16 or more. The result still leaves at
+       offset 78.
+     - ``make pnr`` (``eb_subtime``, ``eb_slice_odd``)
    * - R34
      - The layout takes every slice unit with its default parameter, and
        ``eb_slice`` defaults to slice 0, an even slice. ``eb_subtime``, the
@@ -348,7 +351,7 @@ and are not yet written.
      - medium
      - ``eb_slice`` is laid out, checked and run from reset also as an odd
        slice (``SLICE = 1``), and ``eb_subtime`` on its own.
-     - ``make pnr`` with the odd slice (planned)
+     - ``make pnr`` (``eb_slice_odd``)
    * - R35
      - L1 = 2, L2 = 5 and a pulse centred on position 3 of a train. The set
        changes from 1 to 2 between ``y'[n-1]`` and ``y'[n]``, so condition 5
@@ -360,7 +363,7 @@ and are not yet written.
      - The specification says that condition 5 fails at every crossing whose
        set differs from that of the crossing before, and lists the positions
        for the limits of its set-map example.
-     - ``oversampled_sets`` (planned)
+     - ``os_set_change``
    * - R36
      - Decision table 0xFFFFFFFF (a candidate in every crossing), the mode
        committed at a crossing 0 before the first BCR after reset, and that
@@ -373,7 +376,11 @@ and are not yet written.
      - low
      - The early read of the primary's counter takes the value being written
        when the same channel was decided in the cycle before.
-     - ``oversampled_first_bcr`` (planned)
+     - ``pair_decide``. The first-BCR masking of the interface leaves no
+       candidate in the crossing that the BCR cuts to one cycle, so the case
+       cannot be reached at the ports, and ``os_first_bcr`` checks the
+       pattern (identified at ``n``, ``mid'`` set at ``n`` and clear at
+       ``n+1``) at the first crossing that can hold it, ``m + 6``
    * - 15
      - With the run FIFO full, an accept enters the queue behind the newest run
        and the next overflow extends that run, so one event is duplicated and

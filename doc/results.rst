@@ -449,6 +449,130 @@ passes on both builds and in the second simulator: on the small build 9,780
 masked and 6,300 unmasked sample words were compared and another set would
 have shown in all 15 rounds.
 
+Oversampled input mode
+----------------------
+
+In oversampled mode the large build serves 120 primary channels (8 pairs of
+lanes) and the small build 30 (2 pairs). The targets of the requirements apply
+to the primaries, and the tests below measure them with the front end's ADC
+sampling every pulse at 80 MHz, the late samples on the odd lanes. Every frame
+and event is compared with the model during the runs, and every time word is
+also rebuilt by the testbench from the sample words with the rule of the
+interface.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Requirement
+     - Small
+     - Large
+     - Test
+   * - PF-03 efficiency, oversampled
+     - at least 99.5 % of unsaturated pulses in the right crossing
+     - 99.932 % of 60,000 pulses
+     - 99.938 % of 60,000 pulses
+     - ``efficiency_os_unsat_small``, ``efficiency_os_unsat_large``
+   * - PF-04 efficiency, oversampled
+     - at least 99 % of pulses from 1.5 to 50 times saturation in the right
+       crossing
+     - 99.395 % of 20,000 pulses
+     - 99.345 % of 20,000 pulses
+     - ``efficiency_os_sat_small``, ``efficiency_os_sat_large``
+
+The requirements set no figure for the time measurement. ``time_resolution``
+times 20,000 unsaturated pulses at random phase and compares ``t`` with the
+time of the pulse maximum from the on-time instant. On the large build 19,991
+crossings were timed (10 of them in a crossing next to the right one), with a
+bias of 0.223 units (0.348 ns) and an RMS of 0.535 units (0.837 ns) overall,
+where a unit is 25/16 ns. The small build gives 0.220 and 0.538 units. By
+sixteenth of a crossing of true phase (large build):
+
+.. list-table::
+   :header-rows: 1
+
+   * - True phase (units)
+     - Crossings
+     - Bias (ns)
+     - RMS (ns)
+   * - -8 to -7
+     - 1,250
+     - -0.093
+     - 0.564
+   * - -7 to -6
+     - 1,237
+     - 0.103
+     - 0.540
+   * - -6 to -5
+     - 1,326
+     - 0.209
+     - 0.527
+   * - -5 to -4
+     - 1,305
+     - 0.263
+     - 0.639
+   * - -4 to -3
+     - 1,233
+     - 0.273
+     - 0.549
+   * - -3 to -2
+     - 1,203
+     - 0.208
+     - 0.622
+   * - -2 to -1
+     - 1,264
+     - 0.158
+     - 0.489
+   * - -1 to 0
+     - 1,174
+     - 0.061
+     - 0.463
+   * - 0 to 1
+     - 1,271
+     - -0.030
+     - 0.460
+   * - 1 to 2
+     - 1,267
+     - -0.206
+     - 0.507
+   * - 2 to 3
+     - 1,263
+     - -0.136
+     - 0.496
+   * - 3 to 4
+     - 1,192
+     - 0.109
+     - 0.605
+   * - 4 to 5
+     - 1,225
+     - 0.641
+     - 0.939
+   * - 5 to 6
+     - 1,254
+     - 1.397
+     - 1.512
+   * - 6 to 7
+     - 1,288
+     - 1.789
+     - 1.899
+   * - 7 to 8
+     - 1,229
+     - 0.779
+     - 0.901
+
+For pulses that peak 6 to 11 ns after the on-time instant the vertex falls up
+to 1.8 ns late on average, while elsewhere the bias stays within 0.3 ns. The
+interface fixes ``t`` as the rounded vertex of the parabola, so the block
+reports it as it is. The cause of the late bias was not studied. The front end
+was checked once against a NumPy calculation of the vertex for the default
+pulse table, and the two agree.
+
+The estimate of the model was checked against the floating-point vertex in
+NumPy (``subtime_crosscheck``): 962,618 cases (the examples of the interface,
+every ``a``, ``b`` and ``c`` from 0 to 47, 400,000 random values, 400,000
+random peaks and 52,000 exact halves) with no difference, and a largest
+distance of 0.5 from ``4N/D`` below the limit.
+
 Cycle counts
 ------------
 

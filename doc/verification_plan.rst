@@ -514,6 +514,74 @@ Test cases
        limits, commits, realignments, orbit lengths and resets
      - FN-CS-05, FN-CS-06
 
+.. list-table:: Oversampled mode
+   :header-rows: 1
+
+   * - Test
+     - Content
+     - Requirements
+   * - ``subtime`` (unit)
+     - ``eb_subtime`` and the time word of ``eb_cal`` against the exact rule of
+       the interface, with every row of its examples table, halves of both
+       signs, the limit, ``D <= 0``, clipped values, set and correction
+       changes, each saturation input, a one-cycle crossing and reset
+     - FN-OS-01
+   * - ``pair_decide`` (unit)
+     - an even and an odd ``eb_decide`` joined by the link, the mode-commit
+       example of the interface, a one-cycle crossing after a BCR, random runs
+       against a model of the pair
+     - FN-OS-02
+   * - ``bunch_ped_odd`` (unit)
+     - a mode commit as a setup change of every channel of an odd slice, and of
+       none in an even one
+     - FN-OS-03, FN-BC-03
+   * - ``subtime_crosscheck`` (script)
+     - the model's ``t`` against the floating-point parabola vertex in NumPy on
+       the examples, a sweep of small values, random 16-bit values and halves
+     - FN-OS-01
+   * - ``os_random``
+     - pulses at random phase on every primary, late lane held back a crossing
+       on the small build, every time word rebuilt by the testbench from the
+       sample words
+     - FN-OS-01, FN-OS-02
+   * - ``os_saturated``, ``os_primary_saturated``, ``os_clip``,
+       ``os_d_nonpositive``
+     - saturated pulses, a saturated late sample alone, a saturated on-time
+       pulse alone, clipped filter outputs in ``a``, ``b`` and ``c``, and
+       ``D <= 0``, each counted as the reason of untimed words
+     - FN-OS-01
+   * - ``os_late_errors``
+     - software mask, parity errors and a lost late lane, ``mid'`` at the ends
+       of each masked range, the primary unchanged
+     - FN-OS-01, FN-AL-02
+   * - ``os_skew``
+     - late lanes at 14 and 15 cycles, and late words a crossing later with the
+       partner's coarse delay one smaller
+     - FN-OS-01, FN-AL-01
+   * - ``os_set_change``, ``os_corr_one``, ``os_filter_commit``
+     - a set change between ``n-1`` and ``n``, the correction on one channel
+       of a pair, and a coefficient commit that mixes old and new values
+     - FN-OS-01, FN-CS-05
+   * - ``os_mode_commit``, ``os_veto_train``
+     - commits in both directions with pulses around the boundary, the
+       example of the interface, and a primary candidate every second crossing
+       after the commit
+     - FN-OS-02, FN-OS-03
+   * - ``os_reset``, ``os_first_bcr``
+     - a reset in traffic in oversampled mode, and the mode committed before a
+       first BCR that cuts a crossing to one cycle
+     - FN-OS-03, FN-RS-01
+   * - ``os_ring_overwrite``
+     - events with the mode bit next to rows overwritten in the other mode
+     - FN-OS-03, FN-RO-01
+
+A monitor runs in every oversampled test. It follows the mode of every
+crossing and fails the test when a channel is identified twice inside a veto
+window, or when in an oversampled crossing a partner with ``mid'`` clear
+differs from its primary outside the crossings that the interface allows after
+a mode-setting commit. It also checks the format of every time word and flag 4
+of every frame at the ports.
+
 The skew sweep with the collision assertion (R4) and the bunch-pattern cases
 (R3) run in the ``align`` and ``timing`` unit tests, and the top-level tests
 draw random skews. Arm and trigger in one write and the accept and test-pulse
@@ -784,6 +852,21 @@ Efficiency
   next to a set change (the sets of the crossings from two before to two
   after the right crossing are not all equal). The figure against the crossing
   nearest the pulse maximum is printed as well.
+* In oversampled mode (``efficiency_os_unsat``, ``efficiency_os_sat``): the
+  PF-03 and PF-04 populations on the primary channels of every pair, with the
+  late lanes carrying the same pulses 12.5 ns later. The figures are held to
+  the same limits.
+
+Time resolution
+~~~~~~~~~~~~~~~
+
+``time_resolution`` puts 20,000 unsaturated pulses at random phase on the
+primaries in oversampled mode and compares the ``t`` of every timed crossing
+with the time of the pulse maximum from the on-time instant of its crossing.
+It prints the bias and RMS of the difference, in units of 25/16 ns and in ns,
+for each sixteenth of a crossing of true phase and overall. The requirements
+set no figure, so it only prints, and fails when no crossing is timed or the
+model differs from the block.
 
 Throughput
 ~~~~~~~~~~
