@@ -289,7 +289,7 @@ and are not yet written.
        and its counter at zero) and passes it through the partner's own
        counter. The two then differ only while the partner's counter runs
        from its own last identification, at most VETO crossings after B.
-     - ``oversampled_veto_train`` (planned)
+     - ``os_veto_train``
    * - R30
      - A commit at B doubles the coefficients of a pair. For a pulse centred
        on B-2 the new coefficients give a = c = 600 and b = 1000, but
@@ -300,7 +300,7 @@ and are not yet written.
        around a commit (R5), the estimate uses the values as they were
        computed, and the specification lists the crossing so that the model
        reproduces it. Such commits are rare and timed by software.
-     - ``oversampled_filter_commit`` (planned)
+     - ``os_filter_commit``
    * - R31
      - An on-time lane at skew 10 whose late words go one crossing later, so
        slot m of the late lane holds the late sample of m-1. With the primary

@@ -227,5 +227,6 @@ package eb_tb_pkg;
   `include "eb_tb_tests_first_bcr.svh"
   `include "eb_tb_tests_oversampled.svh"
   `include "eb_tb_tests_os_modes.svh"
+  `include "eb_tb_tests_os_review.svh"
 
 endpackage

@@ -1213,6 +1213,8 @@ function automatic eb_test_base create_test(string name, eb_env env);
     "os_late_errors", "os_skew", "os_set_change", "os_corr_one", "os_mode_commit", "os_reset",
         "os_ring_overwrite":
     return create_os_modes_test(name, env);
+    "os_veto_train", "os_filter_commit", "os_first_bcr", "os_primary_saturated":
+    return create_os_review_test(name, env);
     default: return create_cover_test(name, env);
   endcase
 endfunction
