@@ -6,12 +6,10 @@ identifies, calibrates and frames the samples of 240 channels (60 in the small
 build) at a fixed latency, and a triggered raw-sample readout ships a window of
 samples and results for every Level-1 accept.
 
-Release 1.2, which adds the coefficient sets switched by bunch-train position
-to release 1.1 (per-bunch-position pedestal correction). The ID register reads
-version 1.2 (major 1, minor 2), and the `registers` test checks it. The next
-item of later work, an 80 MHz oversampled input mode with sub-crossing timing,
-is specified in `doc/interface.rst` (Oversampled input mode) but not yet built,
-and is not part of the release.
+Release 1.3, which adds an 80 MHz oversampled input mode with sub-crossing
+timing to release 1.2 (coefficient sets switched by bunch-train position) and
+release 1.1 (per-bunch-position pedestal correction). The ID register reads
+version 1.3 (major 1, minor 3), and the `registers` test checks it.
 
 ```
  s_lane_data (16 lanes x 16 bit)
@@ -26,6 +24,8 @@ and is not part of the release.
  |  eb_bunch_ped: correction table, into eb_fir's clip        |
  |  eb_fir: four coefficient sets, chosen by the tag's set    |
  |  eb_spy (sample or result words)                           |
+ |  odd slices: eb_subtime, time from y'[n-1], y[n], y'[n]    |
+ |  (y[n] and the candidate come over the pair link)          |
  +---+-----------------------------+-------------------------+
      | sample words (offset 24)    | result words, tower ET (offset 79)
      |                             +------> eb_sum -> eb_frame -> m_tower_data
@@ -35,7 +35,8 @@ and is not part of the release.
   derandomizer, zero suppression -> m_axis_* (64 bit), busy
 
  eb_timing: counters, BCR/ECR, commit, bunch pattern, test pulses, accepts,
-            train position and coefficient set of every crossing
+            train position, coefficient set and mode of every crossing
+ eb_slice_array: the slices, their pair links, the read and table paths
  eb_tag_chain: timing tag delayed to every stage
  eb_regs: AXI4-Lite (s_axil_*), configuration bus, status, rate meters, irq
  eb_bunch_learn: learns the correction tables, one channel at a time
@@ -70,10 +71,19 @@ and is not part of the release.
 - Coefficient sets switched by bunch-train position: four sets of the five
   filter coefficients per channel, and a set map (SET_LIMITS) that gives every
   crossing a set from its train position (0 for an empty crossing, else one
-  more than the crossing before, up to 255). The readout event header (format
-  version 2) carries the set of the central crossing. The learning engine
+  more than the crossing before, up to 255). The readout event header carries
+  the set of the central crossing. The learning engine
   starts a gate only where the positions repeat from orbit to orbit, and a new
   set map, or a pattern commit under one, restarts the correction tables.
+- Oversampled input mode (INPUT_MODE): lanes work in pairs, the even lane with
+  the on-time samples and the odd lane with samples 12.5 ns later. The even
+  slice identifies and calibrates as before, and the odd slice sends, for every
+  pulse its primary identifies, a time word with the vertex of the parabola
+  through three filter outputs, rounded to 25/16 ns and limited to ±8 units,
+  from a pipelined restoring division in `eb_subtime`. Partner channels stay
+  out of the sums and rate meters, frames flag oversampled crossings, and the
+  event header (format version 3) carries the mode and set of the central
+  crossing.
 - A reset tree of two register stages per unit. `rst_n` reaches only the
   tree and the gates that close the transfer ports while a reset passes, and
   the output lanes, `busy`, `irq` and `tp_fire` leave from registers.
