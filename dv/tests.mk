@@ -146,7 +146,7 @@ $(TARGET_PULSES)/pulse_info.txt: dv/scripts/pulses.py
 	@mkdir -p $(@D)
 	@$(PYTHON) dv/scripts/pulses.py --out $(@D) --steps-per-ns 40 --length-ns 500 --seed $(SIM_SEED) > /dev/null
 
-TARGET_TESTS := latency throughput efficiency_unsat efficiency_sat cycle_counts efficiency_bunch
+TARGET_TESTS := latency latency_os throughput efficiency_unsat efficiency_sat cycle_counts efficiency_bunch
 TARGET_TESTS += efficiency_sets_unsat efficiency_sets_sat
 TARGET_TESTS += efficiency_os_unsat efficiency_os_sat time_resolution
 

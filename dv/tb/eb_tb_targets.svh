@@ -253,25 +253,42 @@ class eb_target_test extends eb_test_base;
   endtask
 endclass
 
-// PF-01: cycles from the nominal input word of the peak sample to its tower ET and frame header
+// PF-01: cycles from the nominal input word of the peak sample to its tower ET and frame header.
+// latency_os runs the same rounds in oversampled mode. There the partner slots carry the time
+// field, which is nonzero only where the primary identifies a pulse, so a partner is measured
+// from its late word of the peak crossing like a primary from its on-time word.
 class eb_test_latency extends eb_target_test;
-  int     et_min       [240];
-  int     et_max       [240];
-  int     header_min   [240];
-  int     header_max   [240];
-  int     offset_min   [240];
-  int     offset_max   [240];
-  int     samples      [240];
+  localparam bit [15:0] REG_INPUT_MODE = 16'h008C;
+  localparam int HEADER_CYCLES = 105;
+  localparam longint NO_SEQ = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  bit     oversampled;
+  int     et_min            [240];
+  int     et_max            [240];
+  int     header_min        [240];
+  int     header_max        [240];
+  int     offset_min        [240];
+  int     offset_max        [240];
+  int     samples           [240];
   int     spec_misses;
   int     round_errors;
+  int     time_field_errors;
   int     rounds;
-  longint round_seq           = -1;
-  int     round_hits   [240];
+  longint round_seq                = -1;
+  int     round_hits        [240];
   string  stage;
 
-  function new(eb_env env);
-    super.new(env, "latency");
-    min_events = 1;
+  // valid frames by the mode of their crossing (normal, oversampled, during a change)
+  longint normal_from              = -1;
+  longint normal_to                = -1;
+  longint oversampled_from         = -1;
+  longint header_frames     [  3];
+  longint header_misses;
+
+  function new(eb_env env, string name);
+    super.new(env, name);
+    oversampled = name == "latency_os";
+    min_events  = 1;
     foreach (et_min[g]) begin
       et_min[g] = 1 << 30;
       et_max[g] = -(1 << 30);
@@ -282,8 +299,42 @@ class eb_test_latency extends eb_target_test;
     end
   endfunction
 
+  function bit partner(int g);
+    return oversampled && (g / 15) % 2 == 1;
+  endfunction
+
+  function int frame_mode(longint seq);
+    if (oversampled_from >= 0 && seq >= oversampled_from) return 1;
+    if (normal_from >= 0 && seq >= normal_from && seq < normal_to) return 0;
+    return 2;
+  endfunction
+
+  // time field of a partner slot: timed bit set, bits 9:6 zero, t from -8 to 8
+  function bit time_field(int value);
+    bit [9:0] field = 10'(value);
+    int t = int'(signed'(field[4:0]));
+    return field[9:6] == 0 && field[5] && t >= -8 && t <= 8;
+  endfunction
+
+  function void check_header(longint seq);
+    int mode = frame_mode(seq);
+    int cycles = int'(header_cycle - ring_t0[ring_index(seq)]);
+    header_frames[mode]++;
+    if (cycles == HEADER_CYCLES) return;
+    header_misses++;
+    if (header_misses <= 10)
+      env.sb.note($sformatf(
+                  "%s: header of crossing seq %0d leaves %0d cycles after its T0, expected %0d",
+                  name,
+                  seq,
+                  cycles,
+                  HEADER_CYCLES
+                  ));
+  endfunction
+
   virtual function void frame_seen(longint seq);
     longint t0;
+    if (ring_seq[ring_index(seq)] == seq) check_header(seq);
     if (round_seq < 0 || seq < round_seq - 3 || seq > round_seq + 3) return;
     if (ring_seq[ring_index(round_seq)] != round_seq) return;
     t0 = ring_t0[ring_index(round_seq)];
@@ -307,14 +358,27 @@ class eb_test_latency extends eb_target_test;
       if (offset < offset_min[g]) offset_min[g] = offset;
       if (offset > offset_max[g]) offset_max[g] = offset;
 
+      if (partner(g) && !time_field(tower_et[g])) begin
+        time_field_errors++;
+        if (time_field_errors <= 10)
+          env.sb.note($sformatf(
+                      "%s (%s): partner %0d shows %03x in the frame of seq %0d, not a time field",
+                      name,
+                      stage,
+                      g,
+                      tower_et[g],
+                      seq
+                      ));
+      end
+
       // fixed latency of the interface: header at T0(n) + 105, payload word k at T0(n) + 105 + k
-      fixed = 105 + et_last_word(g) - g % 15;
+      fixed = HEADER_CYCLES + et_last_word(g) - g % 15;
       if (offset != 0 || et_latency != fixed) begin
         spec_misses++;
         if (spec_misses <= 10) begin
           string text;
-          text =
-              $sformatf("latency (%s): ET of channel %0d, crossing seq %0d, ", stage, g, round_seq);
+          text = $sformatf("%s (%s): slot of channel %0d, crossing seq %0d, ", name, stage, g,
+                           round_seq);
           text = {text, $sformatf("in the frame of seq %0d, ", seq)};
           text = {
             text,
@@ -330,12 +394,18 @@ class eb_test_latency extends eb_target_test;
 
   // A spike on one crossing, or a CR-RC^2 pulse whose maximum falls on a sampling instant, on
   // every channel. Either way the crossing of the largest input sample is the one identified.
+  // A partner lane takes the pulses of its primary by itself. For the spike we put half the
+  // primary's amplitude on the partner's late word of the same crossing, which keeps a, b and c
+  // of the time estimate above zero and D positive for both coefficient settings.
   task round(bit spike);
     longint m = quiet_seq(8);
     foreach (round_hits[g]) round_hits[g] = 0;
     for (int g = 0; g < channels; g++) begin
       int amplitude = 1500 + 40 * g;
-      if (spike) begin
+      if (partner(g)) begin
+        if (spike)
+          env.fe.set_sample(g, m, env.fe.lanes[g/15].pedestal[g%15] + (amplitude - 40 * 15) / 2);
+      end else if (spike) begin
         env.fe.set_sample(g, m, env.fe.lanes[g/15].pedestal[g%15] + amplitude);
       end else begin
         longint steps = longint'(env.fe.steps_per_crossing);
@@ -351,8 +421,13 @@ class eb_test_latency extends eb_target_test;
       round_errors++;
       if (round_errors <= 10) begin
         string text;
-        text = $sformatf("latency (%s): channel %0d shows an ET in %0d frames ", stage, g,
-                         round_hits[g]);
+        text = $sformatf(
+            "%s (%s): channel %0d shows a nonzero slot in %0d frames ",
+            name,
+            stage,
+            g,
+            round_hits[g]
+        );
         env.sb.note({text, $sformatf("around crossing seq %0d, expected 1", m)});
       end
     end
@@ -370,6 +445,28 @@ class eb_test_latency extends eb_target_test;
     run_crossings(4);
   endtask
 
+  // Set-up after a reset. In oversampled mode the front end pairs its lanes from the start and
+  // INPUT_MODE is committed once the lanes have locked, so a few crossings of normal frames come
+  // first. The late lanes have skew 0 like the others, which the window allows.
+  task configure();
+    normal_from = -1;
+    oversampled_from = -1;
+    env.fe.oversampled = oversampled;
+    env.fe.late_delay = 0;
+    setup();
+    normal_from = env.fe.seq;
+    normal_to   = NO_SEQ;
+    if (!oversampled) return;
+
+    run_crossings(8);
+    normal_to = env.fe.seq;
+    env.write(REG_INPUT_MODE, 1);
+    commit();
+    require_mode(this);
+    run_crossings(knobs.orbit_length + 4);
+    oversampled_from = env.fe.seq;
+  endtask
+
   virtual task run();
     int coefficients[5] = env.fe.coefficients;
     int drop = env.fe.drop;
@@ -377,7 +474,7 @@ class eb_test_latency extends eb_target_test;
     // lane skew 0: every word arrives in its nominal cycle
     foreach (env.fe.lanes[s]) env.fe.lanes[s].skew = 0;
     start_observer();
-    setup();
+    configure();
     rounds_of("after reset");
 
     // reconfiguration: new coefficients and drop on every channel
@@ -391,7 +488,7 @@ class eb_test_latency extends eb_target_test;
     // mid-run reset, then the first settings again
     env.fe.coefficients = coefficients;
     env.fe.drop = drop;
-    setup();
+    configure();
     rounds_of("after a mid-run reset");
 
     end_test();
@@ -402,20 +499,31 @@ class eb_test_latency extends eb_target_test;
   virtual function void evaluate();
     int worst = -(1 << 30);
     int best = 1 << 30;
+    int kind_worst[2] = '{-(1 << 30), -(1 << 30)};
+    int kind_best[2] = '{1 << 30, 1 << 30};
     int spread_channels = 0;
     int offsets_differ = 0;
     int header_differ = 0;
     int header_t0 = -1;
+    int missing = 0;
     string figure;
     bit met;
     for (int g = 0; g < channels; g++) begin
-      if (samples[g] == 0) continue;
+      int kind = partner(g);
+      string role = "";
+      if (kind) role = " (partner)";
+      if (samples[g] == 0) begin
+        missing++;
+        continue;
+      end
       $display(
-          "latency channel %0d: ET %0d..%0d cycles, header %0d..%0d cycles, frame offset %0d..%0d crossings, %0d pulses",
-          g, et_min[g], et_max[g], header_min[g], header_max[g], offset_min[g], offset_max[g],
-          samples[g]);
+          "%s channel %0d%s: ET %0d..%0d cycles, header %0d..%0d cycles, frame offset %0d..%0d crossings, %0d pulses",
+          name, g, role, et_min[g], et_max[g], header_min[g], header_max[g], offset_min[g],
+          offset_max[g], samples[g]);
       if (et_max[g] > worst) worst = et_max[g];
       if (et_min[g] < best) best = et_min[g];
+      if (et_max[g] > kind_worst[kind]) kind_worst[kind] = et_max[g];
+      if (et_min[g] < kind_best[kind]) kind_best[kind] = et_min[g];
       if (et_min[g] != et_max[g] || header_min[g] != header_max[g]) spread_channels++;
       if (offset_min[g] != offset_max[g] || offset_min[g] != offset_min[0]) offsets_differ++;
       if (header_t0 < 0) header_t0 = header_min[g] + g % 15;
@@ -423,19 +531,43 @@ class eb_test_latency extends eb_target_test;
         header_differ++;
     end
     $display(
-        "latency summary: %0d rounds over %0d channels, ET %0d to %0d cycles after the input word, frame header %0d cycles after T0 of the peak crossing, ET in the frame %0d crossings after the peak crossing",
-        rounds, channels, best, worst, header_t0, offset_min[0]);
-    figure = $sformatf("%0d cycles at most (%0d to %0d by channel), ", worst, best, worst);
-    figure = {
-      figure, $sformatf("every ET in the frame of its own crossing %0d cycles after T0", header_t0)
-    };
+        "%s summary: %0d rounds over %0d channels, ET %0d to %0d cycles after the input word, frame header %0d cycles after T0 of the peak crossing, ET in the frame %0d crossings after the peak crossing",
+        name, rounds, channels, best, worst, header_t0, offset_min[0]);
+    $display(
+        "%s frames: header %0d cycles after T0 expected, %0d normal, %0d oversampled and %0d other valid frames, %0d off",
+        name, HEADER_CYCLES, header_frames[0], header_frames[1], header_frames[2], header_misses);
+    if (oversampled) begin
+      figure = $sformatf(
+          "%0d cycles at most (primaries %0d to %0d, partners %0d to %0d by channel), ",
+          worst,
+          kind_best[0],
+          kind_worst[0],
+          kind_best[1],
+          kind_worst[1]
+      );
+      figure = {
+        figure,
+        $sformatf(
+            "every ET and time word in the frame of its own crossing %0d cycles after T0", header_t0
+        )
+      };
+    end else begin
+      figure = $sformatf("%0d cycles at most (%0d to %0d by channel), ", worst, best, worst);
+      figure = {
+        figure,
+        $sformatf("every ET in the frame of its own crossing %0d cycles after T0", header_t0)
+      };
+    end
     met = worst <= 120 && spread_channels == 0 && offsets_differ == 0 && header_differ == 0 &&
         round_errors == 0;
     target_line("PF-01", figure, "<= 120 cycles, identical for every channel", met);
     check_capture();
     if (failure != "") return;
     if (round_errors != 0)
-      failure = $sformatf("%0d channel rounds without exactly one ET frame", round_errors);
+      failure = $sformatf(
+          "%0d channel rounds without exactly one nonzero frame slot", round_errors
+      );
+    else if (missing != 0) failure = $sformatf("%0d channels never measured", missing);
     else if (worst > 120) failure = $sformatf("latency of %0d cycles exceeds 120", worst);
     else if (spread_channels != 0)
       failure = $sformatf(
@@ -446,7 +578,17 @@ class eb_test_latency extends eb_target_test;
     else if (header_differ != 0)
       failure = $sformatf("%0d channels see their header at another time", header_differ);
     else if (spec_misses != 0)
-      failure = $sformatf("%0d ETs off the fixed latency of the interface", spec_misses);
+      failure = $sformatf("%0d slots off the fixed latency of the interface", spec_misses);
+    else if (header_misses != 0)
+      failure = $sformatf("%0d valid frame headers off T0 + %0d", header_misses, HEADER_CYCLES);
+    else if (time_field_errors != 0)
+      failure = $sformatf("%0d partner slots that are not time fields", time_field_errors);
+    else if (header_frames[0] == 0 || oversampled && header_frames[1] == 0)
+      failure = $sformatf(
+          "header timing not seen in both modes: %0d normal and %0d oversampled frames",
+          header_frames[0],
+          header_frames[1]
+      );
   endfunction
 endclass
 
@@ -1808,8 +1950,8 @@ function automatic eb_test_base create_target_test(string name, eb_env env);
   eb_test_efficiency_sets  efficiency_sets;
   eb_test_time_resolution  time_resolution;
   case (name)
-    "latency": begin
-      latency = new(env);
+    "latency", "latency_os": begin
+      latency = new(env, name);
       return latency;
     end
     "throughput": begin

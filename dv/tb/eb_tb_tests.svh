@@ -1186,7 +1186,7 @@ function automatic eb_test_base create_test(string name, eb_env env);
       reset_points = new(env);
       return reset_points;
     end
-    "latency": return create_target_test(name, env);
+    "latency", "latency_os": return create_target_test(name, env);
     "throughput": return create_target_test(name, env);
     "efficiency_unsat": return create_target_test(name, env);
     "efficiency_sat": return create_target_test(name, env);
