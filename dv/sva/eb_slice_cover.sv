@@ -273,14 +273,17 @@ bind eb_sat eb_sat_cover u_sat_cover (
 );
 
 bind eb_decide eb_decide_cover u_decide_cover (
-    .clk        (clk),
-    .unit_rst_n (rst_n),
-    .valid      (tag_valid),
-    .table_index(table_index),
-    .table_hit  (table_in_force[table_index]),
-    .mid        (peak_mid),
-    .candidate  (candidate_next),
-    .count_zero (veto_clear_next)
+    .clk(clk),
+    .unit_rst_n(rst_n),
+    .valid(tag_valid),
+    .table_index({
+      sat_pulse ? `EB_RANGE_SAT : (above_high ? `EB_RANGE_HIGH : (above_mid ? `EB_RANGE_MID : `EB_RANGE_LOW)),
+      flags
+    }),
+    .table_hit(candidate_range),
+    .mid(peak_mid),
+    .candidate(candidate_next),
+    .count_zero(veto_clear_next)
 );
 
 bind eb_cal eb_cal_cover u_cal_cover (
