@@ -188,6 +188,15 @@ module eb_subtime_checker (
         "eb_subtime: timed result %0d, expected %0d", $signed(time_t), $signed(t_delay[OUT_DELAY-1])
     );
 
+  // The reset clears the pipeline. Its data registers never reach the time
+  // before the ok bits fill again, so only this check sees a wrong reset value.
+  a_reset_clears_pipeline :
+  assert property (@(posedge clk) disable iff (1'b0) !unit_rst_n |=>
+      remainder_63 == '0 && divisor_63 == '0 && !negative_63 &&
+      quotient_0 == '0 && quotient_1 == '0 && quotient_2 == '0 && quotient_3 == '0 &&
+      remainder_0 == '0 && remainder_1 == '0 && remainder_2 == '0 && remainder_3 == '0)
+  else $error("eb_subtime: a division register is not zero after reset");
+
 endmodule
 
 bind eb_subtime eb_subtime_checker u_subtime_checker (

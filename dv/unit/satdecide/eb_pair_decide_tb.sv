@@ -8,8 +8,10 @@ module eb_pair_decide_tb;
   localparam int MAX_ERRORS = 20;
   localparam int RANDOM_CROSSINGS = 3000;
 
-  // identify every peak outside the mask, in every range
-  localparam bit [31:0] TABLE_PEAK = 32'hF0F0_F0F0;
+  // Identify every peak outside the mask in the LOW, HIGH and SAT ranges but
+  // never in MID. The thresholds stay at zero, so every y is HIGH, and a
+  // decision that picks another range shows.
+  localparam bit [31:0] TABLE_PEAK = 32'hF0F0_00F0;
 
   logic clk = 1'b0;
   logic rst_n;
