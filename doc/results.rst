@@ -94,6 +94,25 @@ release 1.2 code (commit 6fafdf6) with an empty HOME.
      - 99.745 % of 20,000 pulses (small), 99.770 % (large)
      - small, large
      - ``efficiency_sets_sat_small``, ``efficiency_sets_sat_large``
+   * - PF-01 latency, oversampled mode
+     - as above
+     - 115 cycles at most (primaries 95 to 112, partner time words 98 to 115,
+       fixed per channel); every ET and time word of crossing ``n`` in the
+       frame of crossing ``n``, header at ``T0(n) + 105`` in both modes
+     - small, large
+     - ``latency_os_small``, ``latency_os_large``
+   * - PF-03 efficiency, oversampled mode
+     - at least 99.5 % of unsaturated pulses on the primary channels in the
+       right crossing
+     - 99.932 % of 60,000 pulses (small), 99.938 % (large)
+     - small, large
+     - ``efficiency_os_unsat_small``, ``efficiency_os_unsat_large``
+   * - PF-04 efficiency, oversampled mode
+     - at least 99 % of pulses from 1.5 to 50 times saturation on the primary
+       channels in the right crossing
+     - 99.395 % of 20,000 pulses (small), 99.345 % (large)
+     - small, large
+     - ``efficiency_os_sat_small``, ``efficiency_os_sat_large``
 
 Every target is met on both builds, with one reading of PF-01. The latency is
 identical for every channel in crossings (the ET of crossing ``n`` always leaves
@@ -480,6 +499,15 @@ interface.
      - 99.345 % of 20,000 pulses
      - ``efficiency_os_sat_small``, ``efficiency_os_sat_large``
 
+``latency_os`` runs the rounds of ``latency`` with the mode committed and the
+late lanes sent as soon as they are sampled. Every ET of a primary and every
+time word of a partner leaves in the frame of its own crossing, at most 115
+cycles after the channel's input word of the peak (primaries 95 to 112,
+partners 98 to 115, the partners counted from their late word), and every valid
+header, 1,388 oversampled and 16 normal ones on the large build, leaves at
+``T0(n) + 105``. The arrangement with the late words a crossing later is
+compared with the model in ``os_skew`` but not measured for latency.
+
 The requirements set no figure for the time measurement. ``time_resolution``
 times 20,000 unsaturated pulses at random phase and compares ``t`` with the
 time of the pulse maximum from the on-time instant. On the large build 19,991
@@ -765,18 +793,26 @@ Implementation
 --------------
 
 ``make synth`` synthesizes both builds at the ASAP7 slow corner with the RAM
-macros as black boxes. Both rows below come from one ``make SYNTH_THREADS=4
-synth`` on the release 1.2 RTL (commit 2f454c8), which met both builds with no
-change to the RTL. The large build took 662 s and the small one 180 s. The
-area includes the macros. Each fakeram7_2048x39 takes 3,387 um², so the 162
-tables of the large build take 548,690 um² and the 42 of the small build
-142,253 um². In that run the worst paths were the filter total of slice 15
-(``sum234_reg`` to ``total_reg[26]``, 5.9 ps) in the large build and a stage-4
-add of the filter of slice 3 (``product_reg`` to ``corrected01_reg[25]``,
-8.3 ps) in the small one. The paths discussed below are those of the first
-run on the RTL with the coefficient sets, before the write hold-off of
-``eb_timing`` and the masking after the first BCR changed, except where
-another run is named.
+macros as black boxes. Both rows below come from one ``make SYNTH_THREADS=3
+synth`` on the release 1.3 RTL (commit d61a2f0), which met both builds with no
+change to the RTL. The large build took 936 s and the small one 215 s, on a
+machine busy with other runs. The area includes the macros. Each
+fakeram7_2048x39 takes 3,387 um², so the 162 tables of the large build take
+548,690 um² and the 42 of the small build 142,253 um². In that run the worst
+path of both builds was the read-modify-write of the learning accumulator in
+``eb_bunch_learn`` (``rmw2_sample_reg[0]`` to ``rmw3_new_sum_reg[24]``,
+9.3 ps large, 3.4 ps small), followed in the large build by the slope product
+of the calibration in slice 11 (9.4 ps) and a stage-4 add of the filter in
+slice 12 (9.4 ps). None of the paths that the estimate lists for either
+build (16 each, the worst of each kind) is in ``eb_subtime``, ``eb_decide`` or
+on the pair link.
+
+On the release 1.2 RTL (commit 2f454c8) one ``make SYNTH_THREADS=4 synth``
+met the large build with 5.9 ps on the filter total of slice 15 and the small
+build with 8.3 ps on a stage-4 add of the filter. The paths discussed below are
+those of the first run on the RTL with the coefficient sets, before the write
+hold-off of ``eb_timing`` and the masking after the first BCR changed, except
+where another run is named.
 
 .. list-table::
    :header-rows: 1
@@ -787,17 +823,24 @@ another run is named.
      - Macros
      - Setup slack at 1,667 ps
    * - large
-     - 1,169,809 (304,425)
-     - 776,612 um²
+     - 1,181,653 (309,921)
+     - 778,925 um²
      - 162 fakeram7_2048x39, 8 fakeram7_256x256, 1 fakeram7_256x32,
        176 fakeregfile_128x64
-     - 5.9 ps (met), estimate of the layout by synthesis
+     - 9.3 ps (met), estimate of the layout by synthesis
    * - small
-     - 341,902 (89,969)
-     - 206,199 um²
+     - 339,006 (91,535)
+     - 206,394 um²
      - 42 fakeram7_2048x39, 2 fakeram7_256x256, 1 fakeram7_256x32,
        44 fakeregfile_128x64
-     - 8.3 ps (met), same estimate
+     - 3.4 ps (met), same estimate
+
+The oversampled mode adds no macro. Each odd slice holds an ``eb_subtime``
+(1,885 cells and 629 registers when synthesized alone), the tag is one bit
+wider and the readout keeps the mode beside the set. The large build has 5,496
+registers more than release 1.2 and the small one 1,566. The small build has
+fewer cells than in release 1.2 (339,006 against 341,902), which was not
+looked into.
 
 The sets add no macro. Every filter keeps a shadow and an active copy of 60
 entries of five coefficients (6,000 bits of flip-flops, against 1,500 with a
@@ -1823,9 +1866,17 @@ Known issues
        the instrumented large-build testbench did not finish compiling in 32
        minutes. The large build adds no statement that the small build lacks
        apart from the RAM mapping, which the RAM unit tests cover.
-   * - Oversampled input mode not built
-     - The interface specifies the 80 MHz oversampled mode, the next item of
-       later work, which is not part of release 1.2. The RTL and the model do
-       not have it yet: ``INPUT_MODE`` answers SLVERR, every crossing is in
-       normal mode, and the tests that the design review plans for the mode
-       are not written.
+   * - Late bias of the time estimate
+     - For pulses that peak 6 to 11 ns after the on-time instant the time
+       word falls up to 1.8 ns late on average (``time_resolution``), against
+       at most 0.3 ns elsewhere. The interface fixes ``t`` as the rounded
+       vertex of the parabola, and the requirements set no figure. The cause
+       was not studied.
+   * - Oversampled cases measured or reached in part
+     - ``latency_os`` measures the late lanes sent as soon as they are
+       sampled, not the arrangement with the late words a crossing later,
+       which ``os_skew`` compares with the model only. The stale early read
+       of the veto counter (review case R36) needs a candidate in the
+       crossing that a first BCR cuts to one cycle, which the first-BCR
+       masking of the interface rules out, so it is reached in ``pair_decide``
+       and not at the ports.

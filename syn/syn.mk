@@ -51,6 +51,11 @@ PNR_RUNS ?= eb_timing eb_tag_chain eb_align eb_ped eb_fir eb_bunch_ped eb_peak e
   eb_cal eb_subtime eb_slice eb_slice_odd eb_sum eb_frame eb_readout eb_regs eb_bunch_learn \
   eb_reset_tree
 
+# A run that is no module of the file list (eb_slice_odd) is named by no goal
+# but the layout's, so make would delete its synthesis result as an
+# intermediate file and the summary would miss it.
+.SECONDARY: $(foreach run,$(PNR_RUNS),$(BUILD)/synth/$(run)/result)
+
 # The reset run of the gates also takes the small build whole.
 GATE_RUNS := $(PNR_RUNS) $(if $(TOP_PRESENT),small)
 PNR_CHECKS := $(foreach run,$(PNR_RUNS),$(run)/layout $(run)/equivalence) \

@@ -134,6 +134,10 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Efficiency, saturated | at least 99 % | 99.405 % (small), 99.495 % (large) | `make test` (`efficiency_sat_*`) |
 | Efficiency, unsaturated, four coefficient sets across trains | at least 99.5 % | 99.917 % (small), 99.925 % (large) | `make test` (`efficiency_sets_unsat_*`) |
 | Efficiency, saturated, four coefficient sets across trains | at least 99 % | 99.745 % (small), 99.770 % (large) | `make test` (`efficiency_sets_sat_*`) |
+| Efficiency, unsaturated, oversampled mode (primary channels) | at least 99.5 % | 99.932 % (small), 99.938 % (large) | `make test` (`efficiency_os_unsat_*`) |
+| Efficiency, saturated, oversampled mode (primary channels) | at least 99 % | 99.395 % (small), 99.345 % (large) | `make test` (`efficiency_os_sat_*`) |
+| Latency, oversampled mode | as above | at most 115 cycles (primaries 95 to 112, partner time words 98 to 115), every ET and time word in the frame of its own crossing, header at T0(n)+105 in both modes | `make test` (`latency_os_small`, `latency_os_large`) |
+| Time resolution, oversampled mode | no figure set (printed only) | bias 0.348 ns, RMS 0.837 ns over 19,981 timed pulses (large); 0.343 ns and 0.840 ns (small); per sixteenth of a crossing in `doc/results.rst` | `make test` (`time_resolution_*`) |
 | Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds (large 5.9 ps, small 8.3 ps); one whole `make pnr` run on release 1.2: all 17 units routed with no DRC violation, met setup and hold at WC and BC (thinnest: `eb_slice` 4.8 ps setup at WC, `eb_frame` 4.7 ps hold at BC), all proved equal to their RTL, every reset run passing | `make synth`, `make pnr` |
 | Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 65 of 65 cover points hit (six line and branch exclusions, each with its reason) | `make coverage` |
 | Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved; the readout order without a bound in two halves that meet at the descriptor FIFO; 15 checks pass | `make formal` |
