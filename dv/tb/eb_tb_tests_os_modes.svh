@@ -788,6 +788,7 @@ class eb_test_os_corr_one extends eb_test_os_corner;
   longint applied_from[240];
   int     untimed;
   int     timed;
+  int     table_reads;
 
   function new(eb_env env);
     super.new(env, "os_corr_one");
@@ -844,6 +845,21 @@ class eb_test_os_corr_one extends eb_test_os_corner;
       end
     end
 
+    // the first entries read back, so the answer of every written table crosses to the registers
+    foreach (channels[i]) begin
+      for (int k = 0; k < 2; k++) begin
+        int g = channels[i] + 15 * k;
+        env.write(REG_TABLE_ADDR, 32'(g & 'hFF) << 16 | (32'd1 << TABLE_INCREMENT));
+        for (int x = 0; x < 3; x++) begin
+          bit [31:0] value;
+          env.read(REG_TABLE_DATA, value);
+          require(value == 32'(6 + x), $sformatf(
+                  "table entry (%0d, %0d) reads %0d, written %0d", g, x, value, 6 + x));
+          table_reads++;
+        end
+      end
+    end
+
     // one channel of each pair first: the primary in one group, the partner in the other
     at_model_crossing(4);
     foreach (channels[i]) begin
@@ -883,8 +899,9 @@ class eb_test_os_corr_one extends eb_test_os_corner;
         check(second + second_offsets[slot][j], g);
       end
     end
-    $display("%s: %0d pulses with the correction on one channel of the pair, %0d on all or none",
-             name, untimed, timed);
+    $display(
+        "%s: %0d pulses with the correction on one channel of the pair, %0d on all or none, %0d table entries read back",
+        name, untimed, timed, table_reads);
     require(untimed >= 8, $sformatf("%0d pulses with the correction on one channel", untimed));
     require(timed >= 8, $sformatf("%0d pulses with the correction on all or none", timed));
   endtask
