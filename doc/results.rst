@@ -914,16 +914,27 @@ that of the routed design without the macros. The slacks are those of the
 routed design with extracted parasitics at the slow (WC) and fast (BC)
 corners. Equivalence is that of the routed netlist with the RTL, and reset is
 the gate-level reset run of the synthesized netlist. Every row comes from one
-whole ``make pnr`` on the release 1.2 RTL (commit 2f454c8; the later commits
+whole ``make pnr`` on the release 1.3 RTL (commit d61a2f0; the later commits
 of the release change no RTL, constraint, layout setting or tool script), which
-took 41 minutes on four cores, and the table is printed from its results by
-``syn/layout_table.py``.
+took 48.5 minutes on four cores while synthesis and tests ran beside it, and
+the table is printed from its results by ``syn/layout_table.py``. Since the
+oversampled mode, ``eb_subtime`` is laid out on its own and ``eb_slice`` also
+as an odd slice (``SLICE = 1``, run ``eb_slice_odd``), which holds
+``eb_subtime``, the partner's veto on the link and the time word of
+``eb_cal``.
 
-All 17 layouts, all 17 equivalence checks and all 17 reset runs passed, and so
+All 19 layouts, all 19 equivalence checks and all 19 reset runs passed, and so
 did the reset run of the small build as a whole
 (``build/pnr/small/gate/result``), whose 64 bits of ``m_axis_tdata`` stay
 unknown, as an output word may. Every unit routes with no unrouted net and no
-DRC violation and meets setup and hold at both corners.
+DRC violation and meets setup and hold at both corners. The goal itself
+failed in that run, on its synthesis summary only. ``eb_slice_odd`` is the
+one run that is no module of the file list, so make treated its synthesis
+result as an intermediate file and deleted it once the layout and the reset
+run had used it, and the summary then found no result. ``syn/syn.mk`` now
+keeps those results, and ``make pnr PNR_RUNS=eb_slice_odd`` with that change
+passed every check (the same slacks as in the table, and the reset run of the
+small build).
 
 .. list-table::
    :header-rows: 1
@@ -938,145 +949,163 @@ DRC violation and meets setup and hold at both corners.
      - Equivalence
      - Reset
    * - ``eb_timing``
-     - 3,680 (1,086)
-     - 667
-     - 261.9 / 43.8
-     - 397.3 / 9.9
+     - 3,712 (1,088)
+     - 673
+     - 256.8 / 41.5
+     - 390.3 / 8.5
      - 0
      - 0
      - pass
      - pass
    * - ``eb_tag_chain``
-     - 15,038 (4,992)
-     - 2,575
-     - 441.8 / 37.6
-     - 483.3 / 8.2
+     - 15,416 (5,120)
+     - 2,788
+     - 428.1 / 45.8
+     - 481.5 / 10.1
      - 0
      - 0
      - pass
      - pass
    * - ``eb_align``
-     - 1,762 (451)
+     - 1,765 (451)
      - 298
-     - 437.1 / 23.5
-     - 748.4 / 11.8
+     - 394.4 / 33.8
+     - 727.2 / 9.1
      - 0
      - 0
      - pass
      - pass
    * - ``eb_ped``
-     - 6,466 (1,879)
-     - 1,017
-     - 399.0 / 19.4
-     - 757.5 / 8.1
+     - 6,460 (1,879)
+     - 1,016
+     - 364.6 / 43.5
+     - 747.3 / 8.4
      - 0
      - 0
      - pass
      - pass
    * - ``eb_fir``
-     - 30,561 (7,897)
-     - 4,726
-     - 212.9 / 43.1
-     - 680.8 / 8.6
+     - 30,562 (7,915)
+     - 4,782
+     - 253.8 / 42.5
+     - 702.4 / 8.5
      - 0
      - 0
      - pass
      - pass
    * - ``eb_bunch_ped``
-     - 4,433 (1,208)
-     - 1,198
-     - 75.9 / 53.4
-     - 611.3 / 13.5
+     - 4,430 (1,210)
+     - 1,193
+     - 128.3 / 50.0
+     - 642.9 / 11.1
      - 0
      - 0
      - pass
      - pass
    * - ``eb_peak``
-     - 2,573 (799)
-     - 418
-     - 322.1 / 45.0
-     - 723.8 / 13.3
+     - 2,572 (799)
+     - 419
+     - 421.4 / 40.2
+     - 765.0 / 13.7
      - 0
      - 0
      - pass
      - pass
    * - ``eb_sat``
-     - 4,654 (1,690)
+     - 4,647 (1,690)
      - 815
-     - 621.0 / 33.3
-     - 873.6 / 8.1
+     - 612.1 / 38.5
+     - 867.2 / 7.5
      - 0
      - 0
      - pass
      - pass
    * - ``eb_decide``
-     - 3,582 (1,105)
-     - 597
-     - 416.4 / 37.6
-     - 768.7 / 13.4
+     - 3,762 (1,104)
+     - 605
+     - 414.6 / 28.9
+     - 767.0 / 11.8
      - 0
      - 0
      - pass
      - pass
    * - ``eb_cal``
-     - 4,743 (1,552)
-     - 793
-     - 282.7 / 37.6
-     - 847.4 / 7.5
+     - 4,753 (1,552)
+     - 792
+     - 281.2 / 27.6
+     - 831.2 / 7.7
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_subtime``
+     - 1,885 (629)
+     - 314
+     - 434.6 / 29.1
+     - 831.9 / 8.7
      - 0
      - 0
      - pass
      - pass
    * - ``eb_slice``
-     - 60,685 (16,845)
-     - 12,460
-     - 4.8 / 45.6
-     - 571.1 / 13.6
+     - 60,754 (16,850)
+     - 12,517
+     - 3.2 / 34.2
+     - 577.3 / 10.3
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_slice_odd``
+     - 62,308 (17,495)
+     - 11,709
+     - 151.6 / 39.4
+     - 645.4 / 11.4
      - 0
      - 0
      - pass
      - pass
    * - ``eb_sum``
-     - 1,734 (463)
-     - 278
-     - 255.9 / 21.8
-     - 673.9 / 8.6
+     - 1,758 (463)
+     - 279
+     - 249.4 / 18.4
+     - 678.2 / 9.7
      - 0
      - 0
      - pass
      - pass
    * - ``eb_frame``
-     - 4,950 (2,102)
-     - 1,056
-     - 669.8 / 35.9
-     - 888.4 / 4.7
+     - 4,962 (2,103)
+     - 1,059
+     - 681.8 / 40.9
+     - 876.4 / 6.9
      - 0
      - 0
      - pass
      - pass
    * - ``eb_readout``
-     - 38,894 (13,211)
-     - 8,414
-     - 108.0 / 37.6
-     - 630.2 / 14.0
+     - 39,272 (13,358)
+     - 8,757
+     - 116.1 / 26.8
+     - 614.8 / 14.1
      - 0
      - 0
      - pass
      - pass
    * - ``eb_regs``
-     - 9,077 (2,871)
-     - 1,540
-     - 292.4 / 44.1
-     - 418.2 / 8.3
+     - 9,084 (2,872)
+     - 1,543
+     - 268.1 / 47.8
+     - 400.0 / 10.2
      - 0
      - 0
      - pass
      - pass
    * - ``eb_bunch_learn``
-     - 2,100 (577)
-     - 469
-     - 221.9 / 45.4
-     - 701.3 / 9.6
+     - 2,101 (577)
+     - 467
+     - 318.1 / 44.5
+     - 754.4 / 9.5
      - 0
      - 0
      - pass
@@ -1092,11 +1121,12 @@ DRC violation and meets setup and hold at both corners.
      - pass
 
 The thinnest margins of the run are the setup slack of ``eb_slice`` at WC,
-4.8 ps on the path from the input port ``cfg_addr[5]`` to the write flag of
-the playback memory, the hold slack of ``eb_frame`` at BC, 4.7 ps, and the
-hold slack of ``eb_cal``, ``eb_ped`` and ``eb_sat`` at BC, 7.5 to 8.1 ps. The
-slice had 42.2 ps of setup at WC in a layout of the same settings one RTL
-change earlier (the masking after the first BCR, four registers more), so its
+3.2 ps on the path from the input port ``tag_24[3]`` (a bit of the phase) to a
+history register of the filter, the hold slack of ``eb_frame`` at BC, 6.9 ps,
+and the hold slack of ``eb_sat``, ``eb_cal``, ``eb_ped``, ``eb_timing`` and
+``eb_fir`` at BC, 7.5 to 8.5 ps. The even slice had 4.8 ps in the release 1.2
+run on another path (``cfg_addr[5]`` to the playback write flag), and the odd
+slice, whose netlist adds ``eb_subtime`` to it, has 151.6 ps, so the slice's
 margin still moves by tens of picoseconds between layouts of nearly the same
 netlist.
 
@@ -1794,6 +1824,34 @@ were not run again.
 The table now holds 113 rows: 100 killed, 11 proved equivalent (1 by eqy, 10
 by a miter proof from reset) and 2 waived (m19, m65). For the rows that were
 not run again, these are the outcomes of the run of the fourth draw.
+
+The sixth draw covers the oversampled mode. Its units are ``eb_subtime``
+whole and the lines changed since release 1.2 (commit 915e385) in
+``eb_cal``, ``eb_decide``, ``eb_bunch_ped``, ``eb_fir``, ``eb_timing``, the
+register files that hold ``INPUT_MODE`` and the rate meters, ``eb_sum`` and
+``eb_frame``, the readout files, ``eb_slice`` with the new ``eb_slice_array``,
+and ``eb_top``. ``eb_slice_array`` did not exist at 915e385, so all its lines
+count as changed, although most of them moved from ``eb_top``, whose changed
+lines hold no candidate. We drew 30 rows, 15 of them in control logic, and
+each runs the unit test of its file: ``subtime`` for ``eb_subtime`` and the
+time word of ``eb_cal``, ``pair_decide``, ``bunch_ped_odd``, ``fir``,
+``timing``, ``regs``, ``frame_large`` and ``readout``, and
+``os_corr_one_small`` for the slice files, which writes correction tables and
+runs the pair link. The table was committed before any row ran.
+
+Three rows survived their first run. m124 sets the first remainder of the
+division to ones at reset. The value never reaches the time, because the ok
+bits of the pipeline are clear until a crossing fills it, and the miter proof
+from reset gave no answer in its 900 s. The design says that the reset clears
+the pipeline, so the bound checker of ``eb_subtime`` now checks every division
+register at zero in the cycle after a reset cycle, and ``subtime`` kills the
+row. m130 inverts the high-range test of the decision, which ``pair_decide``
+missed because its table gave the same candidate in every range. The test now
+uses a table with no candidate in the MID range, and it kills the row. m144
+ties ``time_ok`` high in the even branch of ``eb_slice``, where ``eb_cal``
+builds no time word. Neither eqy nor the miter could read the slice from the
+file list of the top-level test, so ``dv/mutants/scopes.tsv`` proves it on an
+even ``eb_slice`` with ``eb_cal`` kept, and the proof shows it equivalent.
 
 Known issues
 ------------
