@@ -1839,7 +1839,7 @@ time word of ``eb_cal``, ``pair_decide``, ``bunch_ped_odd``, ``fir``,
 ``os_corr_one_small`` for the slice files, which writes correction tables and
 runs the pair link. The table was committed before any row ran.
 
-Three rows survived their first run. m124 sets the first remainder of the
+Four rows survived their first run. m124 sets the first remainder of the
 division to ones at reset. The value never reaches the time, because the ok
 bits of the pipeline are clear until a crossing fills it, and the miter proof
 from reset gave no answer in its 900 s. The design says that the reset clears
@@ -1852,6 +1852,11 @@ ties ``time_ok`` high in the even branch of ``eb_slice``, where ``eb_cal``
 builds no time word. Neither eqy nor the miter could read the slice from the
 file list of the top-level test, so ``dv/mutants/scopes.tsv`` proves it on an
 even ``eb_slice`` with ``eb_cal`` kept, and the proof shows it equivalent.
+m146 turns the OR of the slices' table answers in ``eb_slice_array`` into an
+AND, which ``os_corr_one_small`` missed because it wrote tables and never read
+them. The test now reads back three entries of every table it writes and
+checks them against what it wrote, and the model checks the reads as well, so
+the row is killed (72 reads show 0 where 6 was written).
 
 Known issues
 ------------

@@ -157,8 +157,10 @@ per cycle; the layout margins of `eb_slice`, `eb_frame` and `eb_readout` and
 the synthesis margin of the large build are thin; coverage is measured on the
 small build; mutant row m65 is the second waived row; a software table write
 and the learning status have windows in which the model accepts either value;
-an eqy pass is not trusted alone; the quiet `.ci/run` of release 1.2 took
-30 min 23 s, 23 s past the half hour aimed at, after two attempts. Beyond the
-release, the oversampled input mode is specified but not built. The block is laid out unit by
-unit from one config and SDC, because the small build is far past 40,000
-cells.
+an eqy pass is not trusted alone; the quiet `.ci/run` takes longer than the
+half hour aimed at (see the table); in oversampled mode the time word of
+pulses that peak 6 to 11 ns after the on-time instant falls up to 1.8 ns late
+on average; `latency_os` measures only the late lanes sent as soon as they are
+sampled, and review case R36 is reached in a unit test only. The block is laid
+out unit by unit from one config and SDC, because the small build is far past
+40,000 cells.
