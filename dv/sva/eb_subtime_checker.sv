@@ -29,7 +29,9 @@ module eb_subtime_checker (
     input logic [   `EB_TIME_T_W-1:0] signed_time,
     // offset 78
     input logic [   `EB_TIME_T_W-1:0] time_t,
-    input logic                       time_ok
+    input logic                       time_ok,
+    // every other pipeline register, ORed, for the reset check
+    input logic                       pipeline_any
 );
 
   logic reset_seen;
@@ -190,11 +192,13 @@ module eb_subtime_checker (
 
   // The reset clears the pipeline. Its data registers never reach the time
   // before the ok bits fill again, so only this check sees a wrong reset value.
+  // The delay line is checked at its first stage, which the rest copies.
   a_reset_clears_pipeline :
   assert property (@(posedge clk) disable iff (1'b0) !unit_rst_n |=>
       remainder_63 == '0 && divisor_63 == '0 && !negative_63 &&
       quotient_0 == '0 && quotient_1 == '0 && quotient_2 == '0 && quotient_3 == '0 &&
-      remainder_0 == '0 && remainder_1 == '0 && remainder_2 == '0 && remainder_3 == '0)
+      remainder_0 == '0 && remainder_1 == '0 && remainder_2 == '0 && remainder_3 == '0 &&
+      !pipeline_any)
   else $error("eb_subtime: a division register is not zero after reset");
 
 endmodule
@@ -218,5 +222,14 @@ bind eb_subtime eb_subtime_checker u_subtime_checker (
     .halved      (halved),
     .signed_time (signed_time),
     .time_t      (time_t),
-    .time_ok     (time_ok)
+    .time_ok     (time_ok),
+    .pipeline_any(
+      valid_61_reg || (|a_61_reg) || (|b_61_reg) || (|c_61_reg) || (|set_a_61_reg) ||
+      (|set_c_61_reg) || corrected_a_61_reg || corrected_b_61_reg || corrected_c_61_reg ||
+      (|c_minus_a_62_reg) || (|a_minus_c_62_reg) || (|denominator_62_reg) || values_ok_62_reg ||
+      ok_63_reg || negative_div_reg[0] || negative_div_reg[1] || negative_div_reg[2] ||
+      negative_div_reg[3] || ok_div_reg[0] || ok_div_reg[1] || ok_div_reg[2] || ok_div_reg[3] ||
+      (|divisor_div_reg[0]) || (|divisor_div_reg[1]) || (|divisor_div_reg[2]) ||
+      (|divisor_div_reg[3]) || (|time_delay_reg[0]) || ok_delay_reg[0] || pulse_77_reg ||
+      pulse_previous_77_reg || link_pulse_77_reg || (|time_t_reg) || time_ok_reg)
 );
