@@ -138,11 +138,11 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Efficiency, saturated, oversampled mode (primary channels) | at least 99 % | 99.395 % (small), 99.345 % (large) | `make test` (`efficiency_os_sat_*`) |
 | Latency, oversampled mode | as above | at most 115 cycles (primaries 95 to 112, partner time words 98 to 115), every ET and time word in the frame of its own crossing, header at T0(n)+105 in both modes | `make test` (`latency_os_small`, `latency_os_large`) |
 | Time resolution, oversampled mode | no figure set (printed only) | bias 0.348 ns, RMS 0.837 ns over 19,981 timed pulses (large); 0.343 ns and 0.840 ns (small); per sixteenth of a crossing in `doc/results.rst` | `make test` (`time_resolution_*`) |
-| Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds (large 5.9 ps, small 8.3 ps); one whole `make pnr` run on release 1.2: all 17 units routed with no DRC violation, met setup and hold at WC and BC (thinnest: `eb_slice` 4.8 ps setup at WC, `eb_frame` 4.7 ps hold at BC), all proved equal to their RTL, every reset run passing | `make synth`, `make pnr` |
-| Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 65 of 65 cover points hit (six line and branch exclusions, each with its reason) | `make coverage` |
-| Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved; the readout order without a bound in two halves that meet at the descriptor FIFO; 15 checks pass | `make formal` |
-| Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 113 rows in five draws: 100 killed, 11 proved equivalent, 2 waived | `make mutants` |
-| CI run time | half an hour (aim) | 30 min 23 s on 8 cores, missed by 23 s after two attempts | `.ci/run` (`make lint test test-second elab coverage formal mutants`) |
+| Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds (large 9.3 ps, small 3.4 ps); one whole `make pnr` run on release 1.3: all 19 layout runs (the units, the even and the odd slice, `eb_subtime`) routed with no DRC violation, met setup and hold at WC and BC (thinnest: `eb_slice` 3.2 ps setup at WC, `eb_frame` 6.9 ps hold at BC), all proved equal to their RTL, every reset run passing | `make synth`, `make pnr` |
+| Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 75 of 75 cover points hit (six line and branch exclusions, each with its reason) | `make coverage` |
+| Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved, the veto window also for an even and an odd slice joined by the pair link with the mode free; the readout order without a bound in two halves that meet at the descriptor FIFO; 17 checks pass | `make formal` |
+| Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 142 rows in six draws: 129 killed, 11 proved equivalent, 2 waived | `make mutants` |
+| CI run time | half an hour (aim) | 35 min 3 s on 8 cores (release 1.3, commit 0dd72eb), missed; release 1.2 took 30 min 23 s after two attempts at shortening | `.ci/run` (`make lint test test-second elab coverage formal mutants`) |
 
 ## Known issues
 
