@@ -40,6 +40,9 @@ input lane and 15 channels, one channel per cycle.
    * - Jet elements
      - 60
      - 15
+   * - Object lanes (``NUM_SLICES / 4``)
+     - 4
+     - 1
    * - Derandomizer capacity (64-bit beats)
      - 8192
      - 2048
@@ -100,6 +103,10 @@ Ports
      - out
      - ``16 * NUM_SLICES / 4``
      - jet-element lane ``j`` in bits ``16j+15:16j``
+   * - ``m_object_data``
+     - out
+     - ``16 * NUM_SLICES / 4``
+     - object lane ``j`` in bits ``16j+15:16j`` (see Trigger objects)
    * - ``m_lane_sof``
      - out
      - 1
@@ -1243,6 +1250,9 @@ element most significant), then the 24-bit crossing total, then 4 flag bits:
 bit 3 any of the lane's 60 channels has ``mid`` set, bit 2 any of the lane's jet
 elements is 4095, bit 1 the total is 0xFFFFFF, bit 0 zero.
 
+Object lane ``j`` carries the trigger objects found in column ``j`` of the jet
+elements, that is among the elements of jet lane ``j`` (see Trigger objects).
+
 The header flags come from the timing tag of the crossing: empty from the
 active bunch pattern, test pulse when ``tp_fire`` was asserted in that crossing,
 commit when a commit took effect at that crossing. Not valid is set when the
@@ -1255,6 +1265,121 @@ phase-0 cycles), ``T0(1)`` unless a BCR moves the phase. Frames of crossings who
 crossing number 0 and are not valid, and so are the frames of crossings before
 the first BCR, which carry the free-running crossing number. The first BCR after reset may cut short a
 frame that is not valid, because it moves the phase.
+
+Trigger objects
+---------------
+
+The block looks for local maxima of the jet elements of every crossing and
+sends each one it finds as a trigger object on the object lanes, so that the
+next stage of the trigger gets cluster seeds without searching the whole map.
+
+Grid and seeds
+~~~~~~~~~~~~~~
+
+The jet elements of a crossing form a grid of ``NUM_SLICES / 4`` columns by 15
+rows (4 by 15 in the large build, 1 by 15 in the small build). Element ``k`` sits
+in column ``k div 15`` and row ``k mod 15``, so column ``j`` holds exactly the
+elements of jet lane ``j``, row 0 first. The grid does not wrap in either
+direction, and places outside it count as zero. The values are the jet
+elements as framed on the jet lanes (0 to 4095), so masked channels, towers at
+1023 and the partner channels of an oversampled crossing need no rule of their
+own.
+
+The neighbours of element ``k`` in column ``j``, row ``r`` are the elements of
+the grid whose column differs from ``j`` by at most one and whose row differs
+from ``r`` by at most one, ``k`` itself excepted. Its lower neighbours are
+those with a lower element number: the three in column ``j - 1`` and the one in
+row ``r - 1`` of column ``j``. The others are its higher neighbours.
+
+Element ``k`` with value ``v`` is a seed when ``v > T``, where ``T`` is
+``SEED_THRESHOLD``, and
+
+* ``v`` is strictly greater than the value of every lower neighbour, and
+* ``v`` is at least the value of every higher neighbour.
+
+Each pair of neighbours is decided by one comparison seen from both sides, so
+two neighbouring elements are never both seeds. A plateau of equal values
+that is a local maximum above ``T`` has a seed on its lowest element, and
+within one column that is its only seed. An element of value 0 is never a
+seed, and ``T = 4095`` turns seeding off. A column holds at most 8 seeds (rows
+0, 2, ... 14), and a column with 8 seeds leaves both neighbouring columns
+none, so the large grid holds at most 16.
+
+Objects
+~~~~~~~
+
+Every seed gives one object:
+
+* its row (4 bits),
+* its cluster ET (16 bits), the sum of the nine elements of the 3 by 3 window
+  centred on the seed, with places outside the grid counting zero,
+* a saturation bit, set when any of the nine elements is 4095. The cluster ET
+  is then 65535.
+
+Without saturation the sum is at most ``9 * 4094 = 36846``, so it never
+overflows.
+
+For example, in the large build with ``T = 50``, let elements 3 (column 0, row
+3), 5 (column 0, row 5) and 19 (column 1, row 4) be 100, every other element of
+rows 2 to 6 of columns 0 and 1 be 10, and the rest zero. Element 3 is greater
+than element 2 and at least equal to elements 4, 17, 18 and 19, so it is a
+seed, and element 5 is a seed for the same reason. Element 19 is not, because
+element 3 is one of its lower neighbours and 100 is not greater than 100. The
+equal values 3, 19 and 5 form one plateau that bends across the columns, and it
+gives two objects that share element 19. Column 0 has two objects, row 3 with
+cluster ET 240 and row 5 with cluster ET 240, and column 1 has none. The next
+stage merges such objects as it merges objects across the edges of the region.
+
+Object lanes
+~~~~~~~~~~~~
+
+Object lane ``j`` sends a frame per crossing like every other output lane, with
+the same header, the same CRC and the same not-valid rule, in the same cycles
+under ``m_lane_sof``. The frame of crossing ``n`` holds the objects of the jet
+elements of crossing ``n``. Its payload holds the number of objects of column
+``j`` and eight slots, one per object in ascending row order. Slots from the
+count on are zero.
+
+.. list-table:: Object-lane payload
+   :header-rows: 1
+
+   * - Payload bits
+     - Content
+   * - 207:204
+     - number of objects of the column (0 to 8)
+   * - ``203-21i`` to ``183-21i``
+     - slot ``i`` (``i`` = 0 to 7), the ``i``-th object in ascending row
+       order: row in the top 4 bits (``203-21i:200-21i``), saturation bit
+       (``199-21i``), cluster ET in the low 16 bits (``198-21i:183-21i``)
+   * - 35:4
+     - zero
+   * - 3
+     - any of the 60 channels of jet lane ``j`` has ``mid`` set (as bit 3 of
+       jet lane ``j``)
+   * - 2
+     - any object of the column has its saturation bit set
+   * - 1
+     - the crossing is oversampled (as bit 4 of the tower lanes)
+   * - 0
+     - zero
+
+For example, the column 0 objects of the example above give the payload
+words 0x2300, 0x7828, 0x03C0, then zeros up to word 13, whose flag bits
+are zero here.
+
+A column never holds more than eight seeds, so no object is ever dropped.
+
+Seed threshold
+~~~~~~~~~~~~~~
+
+``SEED_THRESHOLD`` is a shadow register. A commit at crossing ``B`` gives the
+new value to the objects of crossing ``B`` and every later crossing, and no
+crossing mixes the old and the new value.
+
+Objects are sent on the object lanes only and are not read out. The result
+words of an event rebuild the jet elements of its central crossing, but not the
+threshold in force, so the objects of a crossing next to a threshold commit
+cannot be rebuilt from events alone.
 
 Commit and configuration timing
 -------------------------------
@@ -1325,6 +1450,8 @@ Each function switches at a fixed crossing:
    * - input mode (``INPUT_MODE``)
      - crossing ``B``: the partner's result word and decision, the sums, the
        frames, the rate meters and the event header of ``B``
+   * - seed threshold (``SEED_THRESHOLD``)
+     - objects of crossing ``B``
 
 Values already in the histories keep the settings they were computed with. So
 around a commit a few crossings mix old and new settings, and the reference model
@@ -1818,6 +1945,10 @@ once.
      - RW shadow
      - 0 oversampled (0), lanes work in pairs and partner channels send time
        words (see Oversampled input mode)
+   * - 0x0090
+     - SEED_THRESHOLD
+     - RW shadow
+     - 11:0 seed threshold ``T`` (0), see Trigger objects
    * - 0x00A0 + 4w
      - LEARN_MASK
      - RW live

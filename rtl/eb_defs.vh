@@ -207,6 +207,24 @@
 `define EB_WORD_LANE_ERRORS 4'd1
 `define EB_WORD_LANE_STICKY 4'd2
 
+// Cluster seeding and object lanes
+`define EB_OBJECT_ROWS 15
+`define EB_OBJECT_ROW_W 4
+`define EB_OBJECT_ET_W 16
+`define EB_OBJECT_ET_MAX 16'hFFFF
+`define EB_OBJECT_SLOTS 8
+`define EB_OBJECT_COUNT_W 4
+`define EB_OBJECT_W 21
+`define EB_OBJECT_ROW 20:17
+`define EB_OBJECT_SAT 16
+`define EB_OBJECT_ET 15:0
+`define EB_OBJECT_COLUMN_W 172
+`define EB_OBJECT_COUNT 171:168
+`define EB_SEED_THR_W 12
+`define EB_SEED_THR_DEFAULT 12'd0
+`define EB_OFF_CLUSTER_IN 95
+`define EB_CLUSTER_STAGES 6
+
 // Readout
 `define EB_AXIS_W 64
 `define EB_WINDOW_W 3
