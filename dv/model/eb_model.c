@@ -16,6 +16,12 @@
 #define FRAME_WORDS 15
 #define MESSAGE_SIZE 16384
 
+/* Trigger objects */
+#define OBJECT_ROWS 15
+#define OBJECT_SLOTS 8
+#define OBJECT_ET_MAX 0xFFFFu
+#define JET_MAX 4095
+
 /* Register map */
 #define A_ID 0x0000
 #define A_COMMIT 0x0004
@@ -487,6 +493,53 @@ int eb_model_subtime(int32_t a, int32_t b, int32_t c, int *t) {
     if (magnitude > TIME_LIMIT) magnitude = TIME_LIMIT;
     *t = (int)(n < 0 ? -magnitude : magnitude);
     return 1;
+}
+
+/* Trigger objects of a grid of jet elements */
+static int grid_value(const int *elements, int columns, int j, int r) {
+    if (j < 0 || j >= columns || r < 0 || r >= OBJECT_ROWS) return 0;
+    return elements[OBJECT_ROWS * j + r];
+}
+
+static int is_seed(const int *elements, int columns, int j, int r, int threshold) {
+    int v = grid_value(elements, columns, j, r);
+    if (v <= 0 || v <= threshold) return 0;
+
+    /* lower neighbours lose ties, higher neighbours win them */
+    for (int dr = -1; dr <= 1; dr++)
+        if (v <= grid_value(elements, columns, j - 1, r + dr)) return 0;
+    if (v <= grid_value(elements, columns, j, r - 1)) return 0;
+    if (v < grid_value(elements, columns, j, r + 1)) return 0;
+    for (int dr = -1; dr <= 1; dr++)
+        if (v < grid_value(elements, columns, j + 1, r + dr)) return 0;
+    return 1;
+}
+
+int eb_model_objects(int columns, const int *elements, int threshold, int *count, uint32_t *slots) {
+    int total = 0;
+    for (int j = 0; j < columns; j++) {
+        count[j] = 0;
+        for (int i = 0; i < OBJECT_SLOTS; i++) slots[OBJECT_SLOTS * j + i] = 0;
+        for (int r = 0; r < OBJECT_ROWS; r++) {
+            if (!is_seed(elements, columns, j, r, threshold)) continue;
+            uint32_t sum = 0;
+            int saturated = 0;
+            for (int dj = -1; dj <= 1; dj++) {
+                for (int dr = -1; dr <= 1; dr++) {
+                    int v = grid_value(elements, columns, j + dj, r + dr);
+                    if (v == JET_MAX) saturated = 1;
+                    sum += (uint32_t)v;
+                }
+            }
+            if (saturated) sum = OBJECT_ET_MAX;
+            if (count[j] < OBJECT_SLOTS)
+                slots[OBJECT_SLOTS * j + count[j]] =
+                    ((uint32_t)r << 17) | ((uint32_t)saturated << 16) | (sum & OBJECT_ET_MAX);
+            count[j]++;
+            total++;
+        }
+    }
+    return total;
 }
 
 /* Every channel of an odd slice is the partner of the channel 15 below it */

@@ -202,6 +202,11 @@ uint16_t eb_model_crc16(const uint16_t *words, int n);
  * looked at. */
 int eb_model_subtime(int32_t a, int32_t b, int32_t c, int *t);
 
+/* Trigger objects of columns x 15 jet elements, elements[15j + r] the element of column j, row r.
+ * count[j] gets the objects of column j, slots[8j + i] its slot i as (row << 17) |
+ * (saturated << 16) | cluster ET, 0 from the count on. Returns the objects of every column. */
+int eb_model_objects(int columns, const int *elements, int threshold, int *count, uint32_t *slots);
+
 #ifdef __cplusplus
 }
 #endif
