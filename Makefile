@@ -115,7 +115,8 @@ check.test.first = $(SIM_FIRST)
 check.test.next = $(SIM_NEXT)
 
 test: checks-run
-	@dv/scripts/summarize.sh --started $(CHECK_START) --goal test "" $(BUILD)/test $(TESTS)
+	@dv/scripts/summarize.sh --started $(CHECK_START) --goal test --cpu-also "$(TEST_BUILD_CPU)" \
+	  "" $(BUILD)/test $(TESTS)
 
 # elaboration by synthesis
 

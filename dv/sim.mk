@@ -91,6 +91,7 @@ SIM_NEXT = $(foreach limit,$(SIM_LIMITS),$(foreach test,$(TESTS),$(if $(filter $
 KNOWN_FAIL := $(sort $(patsubst KNOWN_FAIL.%,%,$(filter KNOWN_FAIL.%,$(.VARIABLES))))
 UNLISTED_KNOWN_FAIL := $(filter-out $(TESTS),$(KNOWN_FAIL))
 TEST_RESULTS := $(foreach test,$(TESTS),$(BUILD)/test/$(test)/result)
+TEST_BUILD_CPU = $(foreach build,$(sort $(foreach test,$(TESTS),$(test.$(test).build))),$(BUILD)/sim/$(build)/cpu)
 
 shell_quote = '$(subst ','\'',$(1))'
 
@@ -99,10 +100,10 @@ shell_quote = '$(subst ','\'',$(1))'
 # A failed build leaves no build.ok, and every test of it then fails on its own.
 $(BUILD)/sim/%/build.ok: FORCE
 	@mkdir -p $(@D)
-	@rm -f $@
+	@rm -f $@ $(@D)/cpu
 	@if [ -z "$(build.$*.top)" ]; then \
 	  echo "no simulation build is named $*" > $(@D)/build.log; \
-	elif $(VERILATOR) $(SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(call sim_opt,$*,$(SIM_OPT)) $(build.$*.flags) --Mdir $(@D) -o sim \
+	elif dv/scripts/cpu_time.sh $(@D)/cpu $(VERILATOR) $(SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(call sim_opt,$*,$(SIM_OPT)) $(build.$*.flags) --Mdir $(@D) -o sim \
 	    --top-module $(build.$*.top) $(call file_args,$(build.$*.files)) > $(@D)/build.log 2>&1; then \
 	  touch $@; \
 	else \

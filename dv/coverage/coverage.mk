@@ -38,10 +38,10 @@ COV_FIRST_BUILDS = $(foreach build,$(COV_BUILDS),$(if $(filter $(build.$(build).
 
 $(COV_DIR)/sim/%/build.ok: FORCE
 	@mkdir -p $(@D)
-	@rm -f $@
+	@rm -f $@ $(@D)/cpu
 	@if [ -z "$(build.$*.top)" ]; then \
 	  echo "no simulation build is named $*" > $(@D)/build.log; \
-	elif $(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -MAKEFLAGS OPT_FAST=$(call sim_opt,$*,$(COV_OPT)) \
+	elif dv/scripts/cpu_time.sh $(@D)/cpu $(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -MAKEFLAGS OPT_FAST=$(call sim_opt,$*,$(COV_OPT)) \
 	    $(build.$*.flags) --Mdir $(@D) -o sim \
 	    --top-module $(build.$*.top) $(call file_args,$(build.$*.files)) > $(@D)/build.log 2>&1; then \
 	  touch $@; \
@@ -73,11 +73,13 @@ check.coverage.next = $(COV_LONG_RESULTS)
 coverage: checks-run
 	@start=$$(date +%s); \
 	status=0; \
-	dv/scripts/summarize.sh --started $(CHECK_START) coverage $(COV_DIR)/test $(COV_TESTS) || status=1; \
+	dv/scripts/summarize.sh --started $(CHECK_START) \
+	  --cpu-also "$(foreach build,$(COV_BUILDS),$(COV_DIR)/sim/$(build)/cpu)" \
+	  coverage $(COV_DIR)/test $(COV_TESTS) || status=1; \
 	$(if $(COV_LEFT_OUT),echo "coverage: not counted: $(COV_LEFT_OUT)";) \
-	$(PYTHON) dv/coverage/report.py --out $(COV_DIR)/report --minimum $(COV_MIN) \
+	dv/scripts/cpu_time.sh $(COV_DIR)/report.cpu $(PYTHON) dv/coverage/report.py --out $(COV_DIR)/report --minimum $(COV_MIN) \
 	  --exclusions dv/coverage/exclusions.tsv --cover-points dv/coverage/cover_points.tsv \
 	  --cover-exclusions dv/coverage/cover_exclusions.tsv \
 	  --rtl $(COV_RTL) --databases $(COV_DATABASES) || status=1; \
-	echo "coverage: merge and report $$(( $$(date +%s) - start )) s"; \
+	echo "coverage: merge and report $$(( $$(date +%s) - start )) s, CPU $$(cat $(COV_DIR)/report.cpu 2> /dev/null) s"; \
 	exit $$status

@@ -10,10 +10,10 @@ MUTANT_BASELINES := $(foreach test,$(MUTANT_TESTS),$(MUTANT_DIR)/baseline/$(test
 MUTANT_ENV := MUTANT_DIR=$(MUTANT_DIR) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT)
 
 $(MUTANT_OUTCOMES): $(MUTANT_DIR)/%/outcome: FORCE
-	@$(MUTANT_ENV) dv/mutants/run.sh mutant $*
+	@$(MUTANT_ENV) dv/scripts/cpu_time.sh $(MUTANT_DIR)/$*/cpu dv/mutants/run.sh mutant $*
 
 $(MUTANT_BASELINES): $(MUTANT_DIR)/baseline/%/outcome: FORCE
-	@$(MUTANT_ENV) dv/mutants/run.sh baseline $*
+	@$(MUTANT_ENV) dv/scripts/cpu_time.sh $(MUTANT_DIR)/baseline/$*/cpu dv/mutants/run.sh baseline $*
 
 # The unchanged copies of the tests run first, because their builds fill the
 # compiler cache: most mutants change one or two generated files and reuse

@@ -351,6 +351,7 @@ summary() {
   if [ -n "$started" ] && [ -e "$started" ] && [ -n "$last" ]; then
     echo "mutants: last result $((${last%.*} - $(stat -c %Y "$started"))) s after the checks started"
   fi
+  echo "mutants: CPU $(cat "$out"/m*/cpu 2> /dev/null | awk '{ total += $1 } END { printf "%.1f", total }') s in the rows and $(cat "$out"/baseline/*/cpu 2> /dev/null | awk '{ total += $1 } END { printf "%.1f", total }') s in the unchanged copies"
   echo "mutants: $passed passed, $failed failed"
   [ "$failed" -eq 0 ]
 }

@@ -32,11 +32,15 @@ fi
 mkdir -p "$dir"
 log="$dir/log"
 result="$dir/result"
-rm -f "$result"
+cpu="$dir/cpu"
+rm -f "$result" "$cpu"
 
 record() {
   local status=$1
   local detail=$2
+  if [ -s "$cpu" ]; then
+    detail="$detail, CPU $(cat "$cpu") s"
+  fi
   if [ -n "$known_issue" ]; then
     if [ "$status" = FAIL ]; then
       status=KNOWN
@@ -60,7 +64,7 @@ if [ -n "$needs" ] && [ ! -e "$needs" ]; then
 fi
 
 start=$(date +%s)
-timeout --kill-after=10 "$timeout_seconds" "$@" > "$log" 2>&1
+"$(dirname "$0")/cpu_time.sh" "$cpu" timeout --kill-after=10 "$timeout_seconds" "$@" > "$log" 2>&1
 status=$?
 seconds=$(( $(date +%s) - start ))
 

@@ -4,10 +4,12 @@ set -u
 
 started=""
 goal=""
+cpu_also=""
 while [ $# -gt 0 ]; do
   case "$1" in
     --started) started=$2; shift 2 ;;
     --goal) goal=$2; shift 2 ;;
+    --cpu-also) cpu_also=$2; shift 2 ;;
     *) break ;;
   esac
 done
@@ -27,6 +29,7 @@ failed=0
 known=0
 notes=()
 last=0
+cpu_files=()
 
 # A check without a result has failed, and a known issue is reported without
 # failing the set.
@@ -39,6 +42,7 @@ for name in "$@"; do
   else
     line="FAIL $name: no result, the run did not finish"
   fi
+  cpu_files+=("$dir/$name/cpu")
   case "$line" in
     PASS*) passed=$((passed + 1)) ;;
     XPASS*) passed=$((passed + 1)); notes+=("$line") ;;
@@ -58,6 +62,20 @@ fi
 # at which the goal's own checks were done.
 if [ -n "$started" ] && [ -e "$started" ] && [ "$last" -gt 0 ]; then
   echo "$goal: last result $((last - $(stat -c %Y "$started"))) s after the checks started"
+fi
+# CPU seconds of the checks and of what they share (builds), from their cpu files
+cpu_sum() {
+  cat -- "$@" 2> /dev/null | awk '{ total += $1 } END { printf "%.1f\n", total }'
+}
+if [ $# -gt 0 ]; then
+  checks_cpu=$(cpu_sum "${cpu_files[@]}")
+  if [ -n "$cpu_also" ]; then
+    # shellcheck disable=SC2086
+    shared_cpu=$(cpu_sum $cpu_also)
+    echo "$goal: CPU $checks_cpu s in the checks and $shared_cpu s in their builds"
+  else
+    echo "$goal: CPU $checks_cpu s in the checks"
+  fi
 fi
 if [ $# -eq 0 ]; then
   echo "${prefix}nothing to run"
