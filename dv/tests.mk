@@ -127,6 +127,12 @@ $(BUILD)/test/subtime_crosscheck/result: dv/scripts/subtime_crosscheck.py dv/mod
 	@dv/scripts/run_check.sh --name subtime_crosscheck --dir $(@D) --pass-line -- \
 	  $(PYTHON) dv/scripts/subtime_crosscheck.py --build-dir $(BUILD)/subtime_crosscheck
 
+# the model's trigger objects against the seed and window search of dv/scripts/cluster_crosscheck.py
+TESTS += cluster_crosscheck
+$(BUILD)/test/cluster_crosscheck/result: dv/scripts/cluster_crosscheck.py dv/model/eb_model.c FORCE
+	@dv/scripts/run_check.sh --name cluster_crosscheck --dir $(@D) --pass-line -- \
+	  $(PYTHON) dv/scripts/cluster_crosscheck.py --build-dir $(BUILD)/cluster_crosscheck
+
 # the learned table of bunch_learn against the NumPy learning of dv/scripts/learn_crosscheck.py,
 # from the dump that the model writes where EB_LEARN_DUMP points
 LEARN_DUMP := $(BUILD)/test/learn_crosscheck/learn_dump.txt
