@@ -14,6 +14,8 @@
 #define ALIGN_DEPTH 32
 #define FRAME_RING 16
 #define FRAME_WORDS 15
+#define MAX_LANES (MAX_SLICES * 5 / 4)
+#define NUM_STATS 32
 #define MESSAGE_SIZE 16384
 
 /* Trigger objects */
@@ -21,6 +23,8 @@
 #define OBJECT_SLOTS 8
 #define OBJECT_ET_MAX 0xFFFFu
 #define JET_MAX 4095
+#define MAX_COLUMNS (MAX_SLICES / 4)
+#define SEED_THRESHOLD_FIELDS 0x00000FFFu
 
 /* Register map */
 #define A_ID 0x0000
@@ -44,6 +48,7 @@
 #define A_TABLE_DATA 0x0084
 #define A_SET_LIMITS 0x0088
 #define A_INPUT_MODE 0x008C
+#define A_SEED_THRESHOLD 0x0090
 #define A_LEARN_MASK 0x00A0
 #define A_PATTERN 0x1000
 #define A_RATE 0x3000
@@ -129,6 +134,7 @@ typedef struct {
     uint32_t pattern[128];
     uint32_t set_limits;
     uint32_t input_mode;
+    uint32_t seed_threshold;
     uint32_t set_coef[MAX_CHANNELS][SETS][SET_WORDS];
     uint8_t load_armed[MAX_CHANNELS];
     uint8_t install_armed[MAX_CHANNELS];
@@ -183,6 +189,11 @@ typedef struct {
     uint16_t sample[MAX_CHANNELS];
     uint16_t result[MAX_CHANNELS];
     uint16_t tower[MAX_CHANNELS];
+    uint16_t jet[MAX_CHANNELS / 4];
+    int seed_threshold;
+    int object_count[MAX_COLUMNS];
+    uint32_t object_slot[MAX_COLUMNS][OBJECT_SLOTS];
+    int objects_known;
     uint8_t corr_on[MAX_CHANNELS];
     int16_t corr[MAX_CHANNELS];
     uint8_t y_free[MAX_CHANNELS];
@@ -192,7 +203,7 @@ typedef struct {
 typedef struct {
     int64_t start;
     int free;
-    uint16_t word[MAX_SLICES][FRAME_WORDS];
+    uint16_t word[MAX_LANES][FRAME_WORDS];
 } frame_t;
 
 enum { ACC_PENDING, ACC_QUEUED, ACC_OVERFLOW, ACC_LOST };
@@ -238,6 +249,7 @@ struct eb_model {
     int channels;
     int tower_lanes;
     int jet_lanes;
+    int object_lanes;
 
     int64_t cycle;
     int started;
@@ -308,7 +320,7 @@ struct eb_model {
     frame_t frames[FRAME_RING];
     int frame_head;
     int frame_count;
-    uint16_t lane_out[MAX_SLICES];
+    uint16_t lane_out[MAX_LANES];
     int sof_out;
     int lanes_defined;
     int64_t lanes_free_until;
@@ -356,7 +368,7 @@ struct eb_model {
     int settled;
     int pattern_written;
 
-    int64_t stat[16];
+    int64_t stat[NUM_STATS];
     char message[MESSAGE_SIZE];
     int message_length;
 };
@@ -735,14 +747,14 @@ static void schedule_frame(eb_model *m, int64_t start, uint16_t words[][FRAME_WO
 }
 
 static void not_valid_frame(eb_model *m, uint16_t words[][FRAME_WORDS]) {
-    memset(words, 0, sizeof(uint16_t) * MAX_SLICES * FRAME_WORDS);
-    for (int lane = 0; lane < m->tower_lanes + m->jet_lanes; lane++) {
+    memset(words, 0, sizeof(uint16_t) * MAX_LANES * FRAME_WORDS);
+    for (int lane = 0; lane < m->tower_lanes + m->jet_lanes + m->object_lanes; lane++) {
         words[lane][0] = 0x0008;
         words[lane][14] = eb_model_crc16(words[lane], 14);
     }
 }
 
-static void build_frame(eb_model *m, const crossing_t *r, uint16_t words[][FRAME_WORDS]) {
+static void build_frame(eb_model *m, crossing_t *r, uint16_t words[][FRAME_WORDS]) {
     int jets = m->channels / 4;
     uint32_t jet[MAX_CHANNELS / 4];
     uint32_t total = 0;
@@ -750,7 +762,7 @@ static void build_frame(eb_model *m, const crossing_t *r, uint16_t words[][FRAME
     uint16_t header = (uint16_t)(((r->crossing & 0xFFF) << 4) | ((!r->sync) << 3) |
                                  (r->test_pulse << 2) | (r->empty << 1) | r->commit);
 
-    memset(words, 0, sizeof(uint16_t) * MAX_SLICES * FRAME_WORDS);
+    memset(words, 0, sizeof(uint16_t) * MAX_LANES * FRAME_WORDS);
 
     for (int k = 0; k < jets; k++) {
         uint32_t sum = 0;
@@ -766,6 +778,23 @@ static void build_frame(eb_model *m, const crossing_t *r, uint16_t words[][FRAME
         total += jet[k];
     }
     total = total_saturated ? 0xFFFFFF : (total & 0xFFFFFF);
+
+    /* objects with the threshold in force for the crossing */
+    {
+        int elements[MAX_CHANNELS / 4];
+        uint32_t slots[MAX_COLUMNS * OBJECT_SLOTS];
+        for (int k = 0; k < jets; k++) {
+            r->jet[k] = (uint16_t)jet[k];
+            elements[k] = (int)jet[k];
+        }
+        r->seed_threshold = (int)(config_at(m, r->seq)->seed_threshold & SEED_THRESHOLD_FIELDS);
+        eb_model_objects(m->object_lanes, elements, r->seed_threshold, r->object_count, slots);
+        for (int j = 0; j < m->object_lanes; j++)
+            for (int i = 0; i < OBJECT_SLOTS; i++) r->object_slot[j][i] = slots[OBJECT_SLOTS * j + i];
+        r->objects_known = 1;
+        if (r->sync)
+            for (int j = 0; j < m->object_lanes; j++) m->stat[EB_STAT_OBJECTS] += r->object_count[j];
+    }
 
     for (int t = 0; t < m->tower_lanes; t++) {
         packer_t p = {words[t], 207};
@@ -802,6 +831,28 @@ static void build_frame(eb_model *m, const crossing_t *r, uint16_t words[][FRAME
             pack_bits(&p, total, 24);
             pack_bits(&p, (uint32_t)((any_mid << 3) | (any_jet_saturated << 2) |
                                      ((total == 0xFFFFFF) << 1)),
+                      4);
+        }
+        words[lane][14] = eb_model_crc16(words[lane], 14);
+    }
+
+    for (int j = 0; j < m->object_lanes; j++) {
+        int lane = m->tower_lanes + m->jet_lanes + j;
+        packer_t p = {words[lane], 207};
+        int any_mid = 0, any_object_saturated = 0;
+        words[lane][0] = header;
+        if (r->sync) {
+            pack_bits(&p, (uint32_t)r->object_count[j], 4);
+            for (int i = 0; i < OBJECT_SLOTS; i++) {
+                pack_bits(&p, r->object_slot[j][i], 21);
+                if (i < r->object_count[j] && ((r->object_slot[j][i] >> 16) & 1))
+                    any_object_saturated = 1;
+            }
+            for (int g = 60 * j; g < 60 * j + 60; g++)
+                if ((r->result[g] >> 14) & 1) any_mid = 1;
+            pack_bits(&p, 0, 32);
+            pack_bits(&p, (uint32_t)((any_mid << 3) | (any_object_saturated << 2) |
+                                     (r->oversampled << 1)),
                       4);
         }
         words[lane][14] = eb_model_crc16(words[lane], 14);
@@ -1041,7 +1092,7 @@ static void process_crossing(eb_model *m, int64_t seq) {
 
     /* a channel that skipped the first BCR's crossing forms the results of the three crossings
      * before it one call late, but those frames are not valid */
-    uint16_t words[MAX_SLICES][FRAME_WORDS];
+    uint16_t words[MAX_LANES][FRAME_WORDS];
     build_frame(m, r3, words);
     schedule_frame(m, r3->t0 + 105, words, r3->free_results);
 }
@@ -1311,6 +1362,7 @@ eb_model *eb_model_new(int num_slices) {
     m->channels = PHASES * num_slices;
     m->tower_lanes = 3 * num_slices / 4;
     m->jet_lanes = num_slices / 4;
+    m->object_lanes = num_slices / 4;
     m->ring = (crossing_t *)calloc(CROSSING_RING, sizeof(crossing_t));
     m->status = status_new();
     m->bunch = bunch_new();
@@ -1368,7 +1420,7 @@ static void update_outputs(eb_model *m) {
         m->lanes_defined = 0;
         return;
     }
-    for (int lane = 0; lane < m->tower_lanes + m->jet_lanes; lane++)
+    for (int lane = 0; lane < m->tower_lanes + m->jet_lanes + m->object_lanes; lane++)
         m->lane_out[lane] = f->word[lane][offset];
     m->sof_out = offset == 0;
     if (f->free) m->lanes_defined = 0;
@@ -1416,7 +1468,7 @@ void eb_model_cycle(eb_model *m, int rst_n, int strobes, const uint32_t *lanes) 
         m->pattern_from = m->cycle;
         new_crossing = 1;
         /* the lanes stay zero until the header of T0(1) */
-        uint16_t words[MAX_SLICES][FRAME_WORDS];
+        uint16_t words[MAX_LANES][FRAME_WORDS];
         not_valid_frame(m, words);
         for (int i = 1; i < 7; i++) schedule_frame(m, m->cycle + 15 * i, words, 0);
         m->lanes_zero_until = m->cycle + 15;
@@ -1502,6 +1554,13 @@ int eb_model_lanes(eb_model *m, uint32_t *tower, uint32_t *jet, int *sof) {
     for (int j = 0; j < m->jet_lanes; j++)
         jet[j / 2] |= (uint32_t)m->lane_out[m->tower_lanes + j] << (16 * (j % 2));
     *sof = m->sof_out;
+    return m->lanes_defined;
+}
+
+int eb_model_object_lanes(eb_model *m, uint32_t *object) {
+    memset(object, 0, sizeof(uint32_t) * 2);
+    for (int j = 0; j < m->object_lanes; j++)
+        object[j / 2] |= (uint32_t)m->lane_out[m->tower_lanes + m->jet_lanes + j] << (16 * (j % 2));
     return m->lanes_defined;
 }
 
@@ -1613,6 +1672,7 @@ typedef enum {
     R_BUNCH,
     R_SET_LIMITS,
     R_INPUT_MODE,
+    R_SEED_THRESHOLD,
     R_SET_COEF
 } reg_kind;
 
@@ -1650,6 +1710,7 @@ static reg_t decode(const eb_model *m, uint32_t addr) {
     case A_TABLE_DATA: r.kind = R_TABLE_DATA; return r;
     case A_SET_LIMITS: r.kind = R_SET_LIMITS; return r;
     case A_INPUT_MODE: r.kind = R_INPUT_MODE; return r;
+    case A_SEED_THRESHOLD: r.kind = R_SEED_THRESHOLD; return r;
     default: break;
     }
     /* set k of a channel at word 4k to 4k+2; words 0 to 3, word 4k+3 and slot 15 answer SLVERR */
@@ -1876,6 +1937,11 @@ int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb) {
         check_holdoff(m, addr, "INPUT_MODE");
         m->shadow.input_mode = ((m->shadow.input_mode & ~bytes) | (data & bytes)) & INPUT_MODE_FIELDS;
         return EB_MODEL_OKAY;
+    case R_SEED_THRESHOLD:
+        check_holdoff(m, addr, "SEED_THRESHOLD");
+        m->shadow.seed_threshold =
+            ((m->shadow.seed_threshold & ~bytes) | (data & bytes)) & SEED_THRESHOLD_FIELDS;
+        return EB_MODEL_OKAY;
     case R_SET_COEF: {
         uint32_t *reg = &m->shadow.set_coef[r.index][r.word / 4][r.word % 4];
         check_holdoff(m, addr, "a set coefficient register");
@@ -2005,6 +2071,7 @@ int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
     case R_CHANNEL: *data = m->shadow.channel[r.index][r.word]; break;
     case R_SET_LIMITS: *data = m->shadow.set_limits; break;
     case R_INPUT_MODE: *data = m->shadow.input_mode; break;
+    case R_SEED_THRESHOLD: *data = m->shadow.seed_threshold; break;
     case R_SET_COEF: *data = m->shadow.set_coef[r.index][r.word / 4][r.word % 4]; break;
     case R_CH_STATUS: {
         const config_t *c = config_at(m, m->seq);
@@ -3339,7 +3406,7 @@ int eb_model_message_length(eb_model *m) {
 }
 
 int64_t eb_model_stat(eb_model *m, int which) {
-    if (which < 0 || which >= 16) return 0;
+    if (which < 0 || which >= NUM_STATS) return 0;
     return m->stat[which];
 }
 
@@ -3423,6 +3490,31 @@ int eb_model_oversampled_of(eb_model *m, int64_t seq) {
 int eb_model_settled_of(eb_model *m, int64_t seq) {
     const crossing_t *r = record_if(m, seq);
     return r ? r->settled : -1;
+}
+
+int eb_model_jet_element(eb_model *m, int64_t seq, int element) {
+    const crossing_t *r = record_if(m, seq);
+    if (!r || !r->objects_known || element < 0 || element >= m->channels / 4) return -1;
+    return r->jet[element];
+}
+
+int eb_model_seed_threshold_of(eb_model *m, int64_t seq) {
+    const crossing_t *r = record_if(m, seq);
+    return r && r->objects_known ? r->seed_threshold : -1;
+}
+
+int eb_model_object_count(eb_model *m, int64_t seq, int column) {
+    const crossing_t *r = record_if(m, seq);
+    if (!r || !r->objects_known || column < 0 || column >= m->object_lanes) return -1;
+    return r->object_count[column];
+}
+
+int eb_model_object_slot(eb_model *m, int64_t seq, int column, int slot) {
+    const crossing_t *r = record_if(m, seq);
+    if (!r || !r->objects_known || column < 0 || column >= m->object_lanes || slot < 0 ||
+        slot >= OBJECT_SLOTS)
+        return -1;
+    return (int)r->object_slot[column][slot];
 }
 
 /* Status registers and busy

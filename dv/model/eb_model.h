@@ -62,6 +62,10 @@ int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
  * free until the first frame of the new phase. */
 int eb_model_lanes(eb_model *m, uint32_t *tower, uint32_t *jet, int *sof);
 
+/* Expected object lanes of the current edge (16 bits each, two words written), defined where
+ * eb_model_lanes is */
+int eb_model_object_lanes(eb_model *m, uint32_t *object);
+
 /* Expected tp_fire of the current edge, -1 before the first reset reaches the units */
 int eb_model_tp_fire(eb_model *m);
 
@@ -112,6 +116,7 @@ int eb_model_message_length(eb_model *m);
 #define EB_STAT_LANE_ERRORS 11
 #define EB_STAT_PARITY_ERRORS 12
 #define EB_STAT_SET_EVENTS 13     /* 13 to 15: events with records whose central crossing has set 1 to 3 */
+#define EB_STAT_OBJECTS 16        /* trigger objects of valid frames */
 int64_t eb_model_stat(eb_model *m, int which);
 
 /* Timing unit state of the current edge */
@@ -144,6 +149,14 @@ int eb_model_set_of(eb_model *m, int64_t seq);
 int eb_model_settled_of(eb_model *m, int64_t seq);
 /* Mode of crossing seq (1 oversampled), -1 when not known */
 int eb_model_oversampled_of(eb_model *m, int64_t seq);
+/* Trigger objects of crossing seq, -1 when not yet known or gone: jet element k (0 to 4095) as
+ * framed, the seed threshold in force, the object count of column j and its slot i packed as in
+ * eb_model_objects. They are known two crossings before the frame header of seq leaves
+ * (T0(seq) + 105). */
+int eb_model_jet_element(eb_model *m, int64_t seq, int element);
+int eb_model_seed_threshold_of(eb_model *m, int64_t seq);
+int eb_model_object_count(eb_model *m, int64_t seq, int column);
+int eb_model_object_slot(eb_model *m, int64_t seq, int column, int slot);
 
 /* Status registers and busy, checked once eb_model_status_enable turns them on.
  * eb_model_read_value gives the data of the read just reported by eb_model_read. PED_VALUE,
