@@ -64,6 +64,7 @@ module eb_regs #(
     output wire [                 4:0] playback_length,
     output wire [    `EB_LIMITS_W-1:0] set_limits,
     output wire                        input_mode,
+    output wire [  `EB_SEED_THR_W-1:0] seed_threshold,
 
     output wire commit_request,
     output wire tp_command,
@@ -361,7 +362,8 @@ module eb_regs #(
       .playback_enable  (playback_enable),
       .playback_length  (playback_length),
       .set_limits       (set_limits),
-      .input_mode       (input_mode)
+      .input_mode       (input_mode),
+      .seed_threshold   (seed_threshold)
   );
 
   // commands, sticky flags, interrupt and counters

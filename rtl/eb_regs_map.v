@@ -44,6 +44,7 @@ module eb_regs_map #(
   localparam [5:0] WORD_TABLE_DATA = 6'd33;
   localparam [5:0] WORD_SET_LIMITS = 6'd34;
   localparam [5:0] WORD_INPUT_MODE = 6'd35;
+  localparam [5:0] WORD_SEED_THRESHOLD = 6'd36;
 
   // LEARN_MASK words 40 to 47 share address bits 7:5
   localparam [2:0] LEARN_MASK_PAGE = 3'b101;
@@ -101,7 +102,7 @@ module eb_regs_map #(
           WORD_COMMIT, WORD_ORBIT_LENGTH, WORD_VETO, WORD_SAT_CODE, WORD_DECISION_TABLE,
           WORD_READOUT_CONFIG, WORD_BUSY_CONFIG, WORD_TP_CONFIG, WORD_TP_REPEAT,
           WORD_RATE_CONFIG, WORD_SPY_CONFIG, WORD_PLAYBACK_CONFIG, WORD_SET_LIMITS,
-          WORD_INPUT_MODE: begin
+          WORD_INPUT_MODE, WORD_SEED_THRESHOLD: begin
             readable = 1'b1;
             writable = 1'b1;
             held     = 1'b1;

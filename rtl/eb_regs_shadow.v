@@ -38,7 +38,8 @@ module eb_regs_shadow #(
     output wire                        playback_enable,
     output wire [                 4:0] playback_length,
     output wire [    `EB_LIMITS_W-1:0] set_limits,
-    output wire                        input_mode
+    output wire                        input_mode,
+    output wire [  `EB_SEED_THR_W-1:0] seed_threshold
 );
 
   localparam integer BUSY_LEVEL_BEATS = 384 * NUM_SLICES;
@@ -63,6 +64,7 @@ module eb_regs_shadow #(
   localparam [5:0] WORD_PLAYBACK_CONFIG = 6'd26;
   localparam [5:0] WORD_SET_LIMITS = 6'd34;
   localparam [5:0] WORD_INPUT_MODE = 6'd35;
+  localparam [5:0] WORD_SEED_THRESHOLD = 6'd36;
 
   `include "eb_merge_bytes.vh"
 
@@ -91,6 +93,7 @@ module eb_regs_shadow #(
   reg [4:0] playback_length_reg;
   reg [`EB_LIMITS_W-1:0] set_limits_reg;
   reg input_mode_reg;
+  reg [`EB_SEED_THR_W-1:0] seed_threshold_reg;
 
   // register images as read
   wire [31:0] orbit_length_word = {20'd0, orbit_length_reg};
@@ -109,6 +112,7 @@ module eb_regs_shadow #(
   wire [31:0] playback_config_word = {19'd0, playback_length_reg, 7'd0, playback_enable_reg};
   wire [31:0] set_limits_word = {8'd0, set_limits_reg};
   wire [31:0] input_mode_word = {31'd0, input_mode_reg};
+  wire [31:0] seed_threshold_word = {20'd0, seed_threshold_reg};
 
   // Bits that are not fields are never stored, so each merge is cut back to
   // the fields of its register.
@@ -124,6 +128,7 @@ module eb_regs_shadow #(
   wire [31:0] playback_config_merged = merge_bytes(playback_config_word, wr_req_data, wr_req_strb);
   wire [31:0] set_limits_merged = merge_bytes(set_limits_word, wr_req_data, wr_req_strb);
   wire [31:0] input_mode_merged = merge_bytes(input_mode_word, wr_req_data, wr_req_strb);
+  wire [31:0] seed_threshold_merged = merge_bytes(seed_threshold_word, wr_req_data, wr_req_strb);
   /* verilator lint_on UNUSEDSIGNAL */
   wire [31:0] decision_table_merged = merge_bytes(decision_table_reg, wr_req_data, wr_req_strb);
   wire [31:0] tp_repeat_merged = merge_bytes(tp_repeat_word, wr_req_data, wr_req_strb);
@@ -154,6 +159,7 @@ module eb_regs_shadow #(
       playback_length_reg   <= 5'd0;
       set_limits_reg        <= {`EB_LIMITS_W{1'b0}};
       input_mode_reg        <= 1'b0;
+      seed_threshold_reg    <= `EB_SEED_THR_DEFAULT;
     end else if (wr_global) begin
       case (wr_word)
         WORD_ORBIT_LENGTH: begin
@@ -206,6 +212,9 @@ module eb_regs_shadow #(
         WORD_INPUT_MODE: begin
           input_mode_reg <= input_mode_merged[0];
         end
+        WORD_SEED_THRESHOLD: begin
+          seed_threshold_reg <= seed_threshold_merged[`EB_SEED_THR_W-1:0];
+        end
         default: begin
         end
       endcase
@@ -236,6 +245,7 @@ module eb_regs_shadow #(
   assign playback_length   = playback_length_reg;
   assign set_limits        = set_limits_reg;
   assign input_mode        = input_mode_reg;
+  assign seed_threshold    = seed_threshold_reg;
 
 
   // read select, zero for words kept elsewhere
@@ -256,6 +266,7 @@ module eb_regs_shadow #(
       WORD_PLAYBACK_CONFIG: read_value = playback_config_word;
       WORD_SET_LIMITS:      read_value = set_limits_word;
       WORD_INPUT_MODE:      read_value = input_mode_word;
+      WORD_SEED_THRESHOLD:  read_value = seed_threshold_word;
       default:              read_value = 32'd0;
     endcase
   end

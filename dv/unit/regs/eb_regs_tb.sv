@@ -29,6 +29,8 @@ module eb_regs_tb;
   localparam int WORD_SET_LIMITS = 34;
   localparam int WORD_INPUT_MODE = 35;
   localparam logic [15:0] INPUT_MODE = 16'h008C;
+  localparam int WORD_SEED_THRESHOLD = 36;
+  localparam logic [15:0] SEED_THRESHOLD = 16'h0090;
   localparam int WORD_LEARN_MASK = 40;
   localparam logic [15:0] TABLE_ADDR = 16'h0080;
   localparam logic [15:0] TABLE_DATA = 16'h0084;
@@ -141,6 +143,7 @@ module eb_regs_tb;
   wire  [              4:0] playback_length;
   wire  [             23:0] set_limits;
   wire                      input_mode;
+  wire  [             11:0] seed_threshold;
 
   // pulses out
   wire                      commit_request;
@@ -228,6 +231,7 @@ module eb_regs_tb;
       .playback_length     (playback_length),
       .set_limits          (set_limits),
       .input_mode          (input_mode),
+      .seed_threshold      (seed_threshold),
       .commit_request      (commit_request),
       .tp_command          (tp_command),
       .spy_trigger         (spy_trigger),
@@ -307,7 +311,7 @@ module eb_regs_tb;
       a.kind = KIND_GLOBAL;
       case (word)
         0, 2, 6, 7, 8, 9, 10, 11, 29, 30, 31: a.readable = 1;
-        1, 34, 35: begin
+        1, 34, 35, 36: begin
           a.readable = 1;
           a.writable = 1;
           a.held = 1;
@@ -394,6 +398,7 @@ module eb_regs_tb;
       32: return 32'h80FF_0FFF;
       34: return 32'h00FF_FFFF;
       35: return 32'h0000_0001;
+      36: return 32'h0000_0FFF;
       16: return 32'h0000_0FFF;
       17: return 32'h0000_000F;
       18: return 32'h0000_3FFF;
@@ -419,6 +424,7 @@ module eb_regs_tb;
       21: return (32'd12 << 16) | (32'd6144 * NUM_SLICES / 16);
       24: return (32'd1 << 16) | 32'd1;
       25: return 32'd16 << 8;
+      36: return 32'd0;
       default: return 32'h0;
     endcase
   endfunction
@@ -623,6 +629,12 @@ module eb_regs_tb;
     if ({31'd0, input_mode} !== model_reg[WORD_INPUT_MODE])
       fail($sformatf(
            "input_mode %b against INPUT_MODE 0x%08x", input_mode, model_reg[WORD_INPUT_MODE]));
+    if ({20'd0, seed_threshold} !== model_reg[WORD_SEED_THRESHOLD])
+      fail($sformatf(
+           "seed_threshold 0x%03x against SEED_THRESHOLD 0x%08x",
+           seed_threshold,
+           model_reg[WORD_SEED_THRESHOLD]
+           ));
     for (int g = 0; g < CHANNELS; g++)
       if (learn_mask[g] !== model_reg[WORD_LEARN_MASK+g/32][g%32]) begin
         fail($sformatf("learn_mask bit %0d is %b", g, learn_mask[g]));
@@ -1243,7 +1255,7 @@ module eb_regs_tb;
 
   // read-write registers with random data, strobes and channel order
   task automatic test_read_write();
-    int words[$] = '{4, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 28, 32, 34, 35};
+    int words[$] = '{4, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 28, 32, 34, 35, 36};
     for (int w = WORD_LEARN_MASK; w < WORD_LEARN_MASK + 8; w++) words.push_back(w);
     for (int round = 0; round < 12; round++) begin
       foreach (words[i]) begin
@@ -1775,6 +1787,7 @@ module eb_regs_tb;
         16'h0064,
         16'h0068,
         16'h0088,
+        16'h0090,
         16'h1000,
         16'h11FC
     };
@@ -2334,6 +2347,32 @@ module eb_regs_tb;
     check_wires();
   endtask
 
+  // SEED_THRESHOLD: twelve bits, reads back, byte strobes, back to 0 at reset
+  task automatic test_seed_threshold();
+    read_expect(SEED_THRESHOLD, 32'd0, OKAY);
+    write_expect(SEED_THRESHOLD, 32'hFFFF_FFFF, 4'hF, OKAY);
+    read_expect(SEED_THRESHOLD, 32'h0000_0FFF, OKAY);
+    check_wires();
+    if (seed_threshold !== 12'hFFF) fail("seed_threshold not 4095 after a write of all ones");
+    write_expect(SEED_THRESHOLD, 32'h1234_5A5A, 4'hF, OKAY);
+    read_expect(SEED_THRESHOLD, 32'h0000_0A5A, OKAY);
+    write_expect(SEED_THRESHOLD, 32'h0000_03C3, 4'h1, OKAY);
+    read_expect(SEED_THRESHOLD, 32'h0000_0AC3, OKAY);
+    write_expect(SEED_THRESHOLD, 32'h0000_0F00, 4'h2, OKAY);
+    read_expect(SEED_THRESHOLD, 32'h0000_0FC3, OKAY);
+    write_expect(SEED_THRESHOLD, 32'hFFFF_0000, 4'hC, OKAY);
+    read_expect(SEED_THRESHOLD, 32'h0000_0FC3, OKAY);
+    write_expect(SEED_THRESHOLD, 32'h0000_0032, 4'h1, OKAY);
+    read_expect(SEED_THRESHOLD, 32'h0000_0F32, OKAY);
+    if (seed_threshold !== 12'hF32) fail("seed_threshold does not follow the byte writes");
+    check_wires();
+    apply_reset(2);
+    @(negedge clk);
+    if (seed_threshold !== 12'd0) fail("seed_threshold not cleared by reset");
+    read_expect(SEED_THRESHOLD, 32'd0, OKAY);
+    check_wires();
+  endtask
+
   // every crossing counts past 65535 within one gate
   task automatic test_rate_saturation();
     et_low  = 0;
@@ -2387,6 +2426,8 @@ module eb_regs_tb;
     $display("reset in transfer done at cycle %0d", cycle);
     test_input_mode();
     $display("input mode done at cycle %0d", cycle);
+    test_seed_threshold();
+    $display("seed threshold done at cycle %0d", cycle);
     test_rate_meters();
     $display("rate meters done at cycle %0d", cycle);
     test_rate_oversampled();
