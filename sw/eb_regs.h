@@ -40,6 +40,7 @@
 #define EB_TABLE_DATA                       0x0084u
 #define EB_SET_LIMITS                       0x0088u
 #define EB_INPUT_MODE                       0x008Cu
+#define EB_SEED_THRESHOLD                   0x0090u
 #define EB_LEARN_MASK_BASE                  0x00A0u
 #define EB_LEARN_MASK_WORDS                 8u
 #define EB_LEARN_MASK(word)                 (EB_LEARN_MASK_BASE + 4u * (unsigned)(word))
@@ -272,6 +273,13 @@
 #define EB_INPUT_MODE_OVERSAMPLED_SHIFT     0
 #define EB_INPUT_MODE_OVERSAMPLED_MASK      0x00000001u
 #define EB_INPUT_MODE_OVERSAMPLED_DEFAULT   0u
+
+/* SEED_THRESHOLD (RW shadow): a jet element seeds a trigger object only above
+ * T, so T = 4095 turns seeding off */
+#define EB_SEED_THRESHOLD_VALUE_SHIFT       0
+#define EB_SEED_THRESHOLD_VALUE_MASK        0x00000FFFu
+#define EB_SEED_THRESHOLD_VALUE_DEFAULT     0u
+#define EB_SEED_THRESHOLD_VALUE_OFF         4095u
 
 /* LEARN_MASK (RW live): bit b of word w selects channel 32w + b for learning.
  * Bits of channels the build does not have read 0. */
