@@ -32,6 +32,8 @@ rtl/eb_bunch_ped.v
 rtl/eb_slice.v
 rtl/eb_slice_array.v
 rtl/eb_sum.v
+rtl/eb_cluster_column.v
+rtl/eb_cluster.v
 rtl/eb_frame_lane.v
 rtl/eb_frame.v
 rtl/eb_pipe_mem.v
