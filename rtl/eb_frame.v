@@ -3,10 +3,11 @@
 // crossing index. At the header cycle every lane loads its payload from the
 // bank of the frame's crossing, together with the jet elements and the total
 // that eb_sum holds then, and the bank is free again before crossing n+2
-// arrives. The lanes leave from registers that load the word of the next
-// cycle, paced by the phase that the timing unit will show then, so the first
-// BCR may cut a frame short. After reset the lanes stay zero until the next
-// phase 0.
+// arrives. The object columns of eb_cluster hold crossing n from T0(n)+101 to
+// T0(n)+115, so they are taken at the header cycle without a bank. The lanes
+// leave from registers that load the word of the next cycle, paced by the
+// phase that the timing unit will show then, so the first BCR may cut a frame
+// short. After reset the lanes stay zero until the next phase 0.
 `include "eb_defs.vh"
 
 module eb_frame #(
@@ -29,8 +30,10 @@ module eb_frame #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [NUM_SLICES*`EB_CHANNELS_PER_SLICE/4*`EB_JET_W-1:0] jet_element,
     input  wire [                                  `EB_TOTAL_W-1:0] crossing_total,
+    input  wire [             NUM_SLICES/4*`EB_OBJECT_COLUMN_W-1:0] object_column,
     output wire [                    3*NUM_SLICES/4*`EB_LANE_W-1:0] m_tower_data,
     output wire [                      NUM_SLICES/4*`EB_LANE_W-1:0] m_jet_data,
+    output wire [                      NUM_SLICES/4*`EB_LANE_W-1:0] m_object_data,
     output wire                                                     m_lane_sof
 );
 
@@ -43,6 +46,10 @@ module eb_frame #(
   localparam CHANNELS = NUM_SLICES * `EB_CHANNELS_PER_SLICE;
   localparam TOWER_LANES = 3 * NUM_SLICES / 4;
   localparam JET_LANES = NUM_SLICES / 4;
+  localparam OBJECT_LANES = NUM_SLICES / 4;
+  localparam COLUMN_W = `EB_OBJECT_COLUMN_W;
+  localparam OBJECT_W = `EB_OBJECT_W;
+  localparam SLOTS = `EB_OBJECT_SLOTS;
   localparam TOWERS_PER_LANE = `EB_TOWERS_PER_LANE;
   localparam JETS_PER_LANE = `EB_JETS_PER_LANE;
   localparam CHANNELS_PER_JET_LANE = 4 * JETS_PER_LANE;
@@ -63,6 +70,10 @@ module eb_frame #(
   localparam PAYLOAD_JET_MID = 3;
   localparam PAYLOAD_JET_FULL = 2;
   localparam PAYLOAD_TOTAL_FULL = 1;
+  localparam PAYLOAD_COLUMN_LSB = PAYLOAD_BITS - COLUMN_W;
+  localparam PAYLOAD_OBJECT_MID = 3;
+  localparam PAYLOAD_OBJECT_SAT = 2;
+  localparam PAYLOAD_OBJECT_OVERSAMPLED = 1;
 
   // gather side
   wire [`EB_PHASE_W-1:0] gather_phase = tag_79[`EB_TAG_PHASE];
@@ -220,8 +231,31 @@ module eb_frame #(
     end
   end
 
+  // Object lane j shares the mid flag of jet lane j, which covers the same
+  // 60 channels.
+  reg [OBJECT_LANES*PAYLOAD_BITS-1:0] object_payload;
+  reg [OBJECT_LANES-1:0] object_any_sat;
+
+  integer slot;
+
+  always @(*) begin
+    object_payload = {OBJECT_LANES * PAYLOAD_BITS{1'b0}};
+    object_any_sat = {OBJECT_LANES{1'b0}};
+    for (lane = 0; lane < OBJECT_LANES; lane = lane + 1) begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        object_any_sat[lane] = object_any_sat[lane] |
+            object_column[lane*COLUMN_W+slot*OBJECT_W+`EB_OBJECT_SAT];
+      end
+      object_payload[lane*PAYLOAD_BITS+PAYLOAD_COLUMN_LSB+:COLUMN_W] =
+          object_column[lane*COLUMN_W+:COLUMN_W];
+      object_payload[lane*PAYLOAD_BITS+PAYLOAD_OBJECT_MID] = frame_jet_mid[lane];
+      object_payload[lane*PAYLOAD_BITS+PAYLOAD_OBJECT_SAT] = object_any_sat[lane];
+      object_payload[lane*PAYLOAD_BITS+PAYLOAD_OBJECT_OVERSAMPLED] = frame_oversampled;
+    end
+  end
+
   // output lanes
-  genvar t, j;
+  genvar t, j, o;
   generate
     for (t = 0; t < TOWER_LANES; t = t + 1) begin : gen_tower_lane
       eb_frame_lane u_lane (
@@ -250,6 +284,21 @@ module eb_frame #(
           .header_word_next(header_word_next),
           .s_payload       (jet_payload[j*PAYLOAD_BITS+:PAYLOAD_BITS]),
           .m_word          (m_jet_data[j*WORD_W+:WORD_W])
+      );
+    end
+
+    for (o = 0; o < OBJECT_LANES; o = o + 1) begin : gen_object_lane
+      eb_frame_lane u_lane (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .frame_start     (frame_start),
+          .frame_start_next(frame_start_next),
+          .frame_end_next  (frame_end_next),
+          .framing         (framing_reg),
+          .frame_valid     (frame_valid),
+          .header_word_next(header_word_next),
+          .s_payload       (object_payload[o*PAYLOAD_BITS+:PAYLOAD_BITS]),
+          .m_word          (m_object_data[o*WORD_W+:WORD_W])
       );
     end
   endgenerate

@@ -12,11 +12,14 @@ module eb_frame_tb #(
   localparam int CHANNELS = NUM_SLICES * PHASES;
   localparam int TOWER_LANES = 3 * NUM_SLICES / 4;
   localparam int JET_LANES = NUM_SLICES / 4;
-  localparam int LANES = TOWER_LANES + JET_LANES;
+  localparam int OBJECT_LANES = NUM_SLICES / 4;
+  localparam int LANES = TOWER_LANES + JET_LANES + OBJECT_LANES;
+  localparam int COLUMN_W = `EB_OBJECT_COLUMN_W;
   localparam int NUM_JETS = CHANNELS / 4;
   localparam int TAG_W = `EB_TAG_W;
   localparam int HEADER_OFFSET = 105;
   localparam int RESULT_OFFSET = 79;
+  localparam int OBJECT_OFFSET = 101;
   localparam int WORDS = `EB_FRAME_WORDS;
   localparam int INDEX_MOD = 4096;
   // The header due in the first cycle after reset is not sent, so one frame
@@ -126,6 +129,60 @@ module eb_frame_tb #(
     return word;
   endfunction
 
+  // Objects of column j, as eb_cluster would hand them over: a count of 0 to 8,
+  // distinct rows in ascending order, slots from the count on zero. Crossings
+  // with index 9 mod 16 carry the two objects of the specification's example
+  // in column 0.
+  typedef struct {
+    int   count;
+    int   row[8];
+    logic sat[8];
+    int   et[8];
+  } objects_t;
+
+  function automatic objects_t objects_of(int ep, int idx, int j);
+    objects_t objects;
+    logic [31:0] h;
+    logic [31:0] rows;
+    h = mix(ep, idx, j + 200000);
+    objects.count = 0;
+    for (int i = 0; i < 8; i++) begin
+      objects.row[i] = 0;
+      objects.sat[i] = 1'b0;
+      objects.et[i]  = 0;
+    end
+    if (idx % 16 == 9 && j == 0) begin
+      objects.count  = 2;
+      objects.row[0] = 3;
+      objects.et[0]  = 240;
+      objects.row[1] = 5;
+      objects.et[1]  = 240;
+      return objects;
+    end
+    // every eighth crossing fills all eight slots
+    rows = (h[2:0] == 3'd0) ? 32'h5555 : mix(ep, idx, j + 300000);
+    for (int r = 0; r < 15 && objects.count < int'(h[7:4] % 4'd9); r++) begin
+      if (rows[r]) begin
+        logic [31:0] e;
+        e = mix(ep, idx, 1000 * j + r + 400000);
+        objects.row[objects.count] = r;
+        objects.sat[objects.count] = (e[4:0] == 5'd0);
+        objects.et[objects.count] = objects.sat[objects.count] ? 65535 : int'(e[31:16]) % 36847;
+        objects.count++;
+      end
+    end
+    return objects;
+  endfunction
+
+  function automatic logic [COLUMN_W-1:0] column_word(objects_t objects);
+    logic [COLUMN_W-1:0] column;
+    column = '0;
+    column[`EB_OBJECT_COUNT] = 4'(objects.count);
+    for (int i = 0; i < objects.count; i++)
+    column[COLUMN_W-5-21*i-:21] = {4'(objects.row[i]), objects.sat[i], 16'(objects.et[i])};
+    return column;
+  endfunction
+
   // tag of the current cycle and the delay chain
   logic [TAG_W-1:0] tag_0;
   logic [TAG_W-1:0] tag_pipe[1:HEADER_OFFSET];
@@ -156,6 +213,7 @@ module eb_frame_tb #(
   end
 
   wire [TAG_W-1:0] tag_79 = tag_pipe[RESULT_OFFSET];
+  wire [TAG_W-1:0] tag_101 = tag_pipe[OBJECT_OFFSET];
   wire [TAG_W-1:0] tag_104 = tag_pipe[HEADER_OFFSET-1];
   wire [TAG_W-1:0] tag_105 = tag_pipe[HEADER_OFFSET];
 
@@ -174,11 +232,21 @@ module eb_frame_tb #(
     end
   end
 
+  // object columns of a crossing, from T0(n)+101 to T0(n)+115
+  logic [OBJECT_LANES*COLUMN_W-1:0] object_column;
+
+  always_comb begin
+    for (int j = 0; j < OBJECT_LANES; j++)
+    object_column[j*COLUMN_W+:COLUMN_W] =
+        column_word(objects_of(epoch, int'(tag_101[`EB_TAG_INDEX]), j));
+  end
+
   // design under test
   wire [NUM_SLICES*PHASES/4*`EB_JET_W-1:0] jet_element;
   wire [`EB_TOTAL_W-1:0] crossing_total;
   wire [TOWER_LANES*16-1:0] m_tower_data;
   wire [JET_LANES*16-1:0] m_jet_data;
+  wire [OBJECT_LANES*16-1:0] m_object_data;
   wire m_lane_sof;
 
   eb_sum #(
@@ -205,8 +273,10 @@ module eb_frame_tb #(
       .result_word   (result_word),
       .jet_element   (jet_element),
       .crossing_total(crossing_total),
+      .object_column (object_column),
       .m_tower_data  (m_tower_data),
       .m_jet_data    (m_jet_data),
+      .m_object_data (m_object_data),
       .m_lane_sof    (m_lane_sof)
   );
 
@@ -231,6 +301,10 @@ module eb_frame_tb #(
   int count_jet_mid;
   int count_oversampled;
   int count_example;
+  int count_object_mid;
+  int count_object_sat;
+  int count_object_full;
+  int count_object_example;
 
   task automatic build_frame(input logic [TAG_W-1:0] tag);
     logic valid;
@@ -329,6 +403,27 @@ module eb_frame_tb #(
         if (any_mid) count_tower_flags[0]++;
         if (any_id_sat) count_tower_flags[1]++;
         if (any_id) count_tower_flags[2]++;
+      end else if (valid && lane >= TOWER_LANES + JET_LANES) begin
+        int j;
+        objects_t objects;
+        logic any_mid, any_sat;
+        j = lane - TOWER_LANES - JET_LANES;
+        objects = objects_of(epoch, idx, j);
+        any_mid = 1'b0;
+        any_sat = 1'b0;
+        for (int g = 60 * j; g < 60 * j + 60; g++) any_mid |= results[g][14];
+        payload[207:204] = 4'(objects.count);
+        for (int i = 0; i < objects.count; i++) begin
+          payload[203-21*i-:4] = 4'(objects.row[i]);
+          payload[199-21*i] = objects.sat[i];
+          payload[198-21*i-:16] = 16'(objects.et[i]);
+          any_sat |= objects.sat[i];
+        end
+        payload[3:0] = {any_mid, any_sat, oversampled, 1'b0};
+        if (any_mid) count_object_mid++;
+        if (any_sat) count_object_sat++;
+        if (objects.count == 8) count_object_full++;
+        if (idx % 16 == 9 && j == 0) count_object_example++;
       end else if (valid) begin
         int j;
         logic any_mid, any_full;
@@ -368,7 +463,8 @@ module eb_frame_tb #(
 
   function automatic logic [15:0] lane_word(int lane);
     if (lane < TOWER_LANES) return m_tower_data[16*lane+:16];
-    return m_jet_data[16*(lane-TOWER_LANES)+:16];
+    if (lane < TOWER_LANES + JET_LANES) return m_jet_data[16*(lane-TOWER_LANES)+:16];
+    return m_object_data[16*(lane-TOWER_LANES-JET_LANES)+:16];
   endfunction
 
   task automatic fail(string what);
@@ -399,7 +495,7 @@ module eb_frame_tb #(
     end
 
     if (quiet) begin
-      if (m_tower_data != '0 || m_jet_data != '0 || m_lane_sof)
+      if (m_tower_data != '0 || m_jet_data != '0 || m_object_data != '0 || m_lane_sof)
         fail($sformatf("lanes not zero after reset, phase %0d", phase));
     end else begin
       if (phase == 0) begin
@@ -441,6 +537,22 @@ module eb_frame_tb #(
                ));
         end
       end
+      // the words of the specification's object-lane example, from its own text
+      if (expected_valid != 0 && expected_index % 16 == 9 && phase >= 1 && phase <= 13) begin
+        logic [15:0] word;
+        logic [15:0] want;
+        word = lane_word(TOWER_LANES + JET_LANES);
+        case (phase)
+          1: want = 16'h2300;
+          2: want = 16'h7828;
+          3: want = 16'h03C0;
+          default: want = 16'h0000;
+        endcase
+        if (phase == 13) word = word & 16'hFFF0;
+        if (word != want)
+          fail($sformatf(
+               "object lane 0 word %0d of the example: got %h expected %h", phase, word, want));
+      end
       words_checked++;
     end
 
@@ -470,6 +582,10 @@ module eb_frame_tb #(
     count_jet_mid = 0;
     count_oversampled = 0;
     count_example = 0;
+    count_object_mid = 0;
+    count_object_sat = 0;
+    count_object_full = 0;
+    count_object_example = 0;
     forever begin
       @(posedge clk);
       check_cycle();
@@ -568,7 +684,12 @@ module eb_frame_tb #(
     if (count_jet_full == 0 || count_total_full == 0) fail("no saturated jet element or total");
     if (count_tower_flags[0] == 0 || count_tower_flags[1] == 0 || count_jet_mid == 0)
       fail("lane flags not exercised");
+    $display("  object lanes: mid %0d, saturated %0d, eight objects %0d, example %0d",
+             count_object_mid, count_object_sat, count_object_full, count_object_example);
     if (count_oversampled < 100 || count_example < 20) fail("too few oversampled crossings");
+    if (count_object_mid == 0 || count_object_sat == 0 || count_object_full == 0 ||
+        count_object_example < 10)
+      fail("object-lane flags, full columns or the example not exercised");
     if (errors != 0) $fatal(1, "FAIL eb_frame_tb: %0d errors", errors);
     $display("PASS eb_frame_tb");
     $finish;
