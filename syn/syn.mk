@@ -47,9 +47,13 @@ unit_params.eb_slice_array := NUM_SLICES=2
 # parameters (an even slice) leave out, so it is laid out as a run of its own.
 run_module.eb_slice_odd := eb_slice
 unit_params.eb_slice_odd := SLICE=1
+# eb_cluster keeps its default of 16 slices, the four columns of the large
+# build. With one column, as in the small build, the east compares fold away
+# and the threshold drives 15 compares instead of 60, so the large grid is the
+# one that limits timing.
 PNR_RUNS ?= eb_timing eb_tag_chain eb_align eb_ped eb_fir eb_bunch_ped eb_peak eb_sat eb_decide \
-  eb_cal eb_subtime eb_slice eb_slice_odd eb_sum eb_frame eb_readout eb_regs eb_bunch_learn \
-  eb_reset_tree
+  eb_cal eb_subtime eb_slice eb_slice_odd eb_sum eb_cluster eb_frame eb_readout eb_regs \
+  eb_bunch_learn eb_reset_tree
 
 # A run that is no module of the file list (eb_slice_odd) is named by no goal
 # but the layout's, so make would delete its synthesis result as an
