@@ -149,13 +149,15 @@ int eb_model_set_of(eb_model *m, int64_t seq);
 int eb_model_settled_of(eb_model *m, int64_t seq);
 /* Mode of crossing seq (1 oversampled), -1 when not known */
 int eb_model_oversampled_of(eb_model *m, int64_t seq);
-/* Trigger objects of crossing seq, -1 when not yet known or gone: jet element k (0 to 4095) as
- * framed, the seed threshold in force, the object count of column j and its slot i packed as in
- * eb_model_objects. They are known two crossings before the frame header of seq leaves
- * (T0(seq) + 105). */
+/* Trigger objects of crossing seq, known two crossings before its frame header, -1 when not yet
+ * known or gone */
+/* Jet element k of crossing seq as framed (0 to 4095) */
 int eb_model_jet_element(eb_model *m, int64_t seq, int element);
+/* Seed threshold in force for the objects of crossing seq */
 int eb_model_seed_threshold_of(eb_model *m, int64_t seq);
+/* Number of objects of column j of crossing seq */
 int eb_model_object_count(eb_model *m, int64_t seq, int column);
+/* Slot i of column j of crossing seq, packed as in eb_model_objects */
 int eb_model_object_slot(eb_model *m, int64_t seq, int column, int slot);
 
 /* Status registers and busy, checked once eb_model_status_enable turns them on.

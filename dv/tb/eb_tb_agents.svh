@@ -343,6 +343,7 @@ class eb_frame_monitor;
   eb_coverage               cov;
   int                       tower_lanes;
   int                       jet_lanes;
+  int                       object_lanes;
   int                       word_index;
   bit                [15:0] header;
   longint                   frames;
@@ -356,13 +357,16 @@ class eb_frame_monitor;
     this.cov = cov;
     tower_lanes = 3 * num_slices / 4;
     jet_lanes = num_slices / 4;
+    object_lanes = num_slices / 4;
   endfunction
 
   function void sample ();
     bit [191:0] tower;
     bit [ 63:0] jet;
+    bit [ 63:0] object;
     int         sof;
     if (!eb_model_lanes(sb.model, tower, jet, sof)) return;
+    void'(eb_model_object_lanes(sb.model, object));
     if (sof) begin
       word_index = 0;
       header = tower[15:0];
@@ -385,6 +389,13 @@ class eb_frame_monitor;
       if (vif.jet_data[16*j+:16] !== jet[16*j+:16]) begin
         sb.error($sformatf("jet lane %0d word %0d of frame %04x", j, word_index, header), $sformatf(
                  "%04x", jet[16*j+:16]), $sformatf("%04x", vif.jet_data[16*j+:16]));
+      end
+    end
+    for (int j = 0; j < object_lanes; j++) begin
+      lane_words++;
+      if (vif.object_data[16*j+:16] !== object[16*j+:16]) begin
+        sb.error($sformatf("object lane %0d word %0d of frame %04x", j, word_index, header),
+                 $sformatf("%04x", object[16*j+:16]), $sformatf("%04x", vif.object_data[16*j+:16]));
       end
     end
     if (sof) begin

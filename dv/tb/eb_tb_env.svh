@@ -129,7 +129,7 @@ class eb_env;
       axil_vif.rvalid === 1'b1,
       axis_vif.tvalid === 1'b1
     };
-    seen_lanes_zero = port.tower_data === '0 && port.jet_data === '0;
+    seen_lanes_zero = port.tower_data === '0 && port.jet_data === '0 && port.object_data === '0;
     seen_lane_sof = port.lane_sof === 1'b1;
     seen_busy = port.busy === 1'b1;
     seen_irq = port.irq === 1'b1;

@@ -12,6 +12,7 @@ interface eb_port_if (
   logic         tp_fire;
   logic [191:0] tower_data;
   logic [ 63:0] jet_data;
+  logic [ 63:0] object_data;
   logic         lane_sof;
   logic         busy;
   logic         irq;

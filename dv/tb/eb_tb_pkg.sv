@@ -35,6 +35,10 @@ package eb_tb_pkg;
     output bit [63:0] jet,
     output int sof
   );
+  import "DPI-C" function int eb_model_object_lanes(
+    chandle m,
+    output bit [63:0] object
+  );
   import "DPI-C" function int eb_model_tp_fire(chandle m);
   import "DPI-C" function int eb_model_busy_required(chandle m);
   import "DPI-C" function int eb_model_irq(chandle m);
@@ -102,6 +106,26 @@ package eb_tb_pkg;
     chandle m,
     longint seq
   );
+  import "DPI-C" function int eb_model_jet_element(
+    chandle m,
+    longint seq,
+    int element
+  );
+  import "DPI-C" function int eb_model_seed_threshold_of(
+    chandle m,
+    longint seq
+  );
+  import "DPI-C" function int eb_model_object_count(
+    chandle m,
+    longint seq,
+    int column
+  );
+  import "DPI-C" function int eb_model_object_slot(
+    chandle m,
+    longint seq,
+    int column,
+    int slot
+  );
 
   localparam int STROBE_BCR = 1;
   localparam int STROBE_ECR = 2;
@@ -126,6 +150,7 @@ package eb_tb_pkg;
   localparam int STAT_LANE_ERRORS = 11;
   localparam int STAT_PARITY_ERRORS = 12;
   localparam int STAT_SET_EVENTS = 13;  // 13 to 15 for sets 1 to 3
+  localparam int STAT_OBJECTS = 16;
 
   localparam int STICKY_LEARN_DISCARD = 7;
   localparam int BUNCH_APPLY = 0;
@@ -164,6 +189,7 @@ package eb_tb_pkg;
   localparam bit [15:0] REG_TABLE_ADDR = 16'h0080;
   localparam bit [15:0] REG_TABLE_DATA = 16'h0084;
   localparam bit [15:0] REG_SET_LIMITS = 16'h0088;
+  localparam bit [15:0] REG_SEED_THRESHOLD = 16'h0090;
   localparam bit [15:0] REG_LEARN_MASK = 16'h00A0;
   localparam bit [15:0] REG_BUNCH_PATTERN = 16'h1000;
   localparam bit [15:0] REG_RATE = 16'h3000;
@@ -228,5 +254,6 @@ package eb_tb_pkg;
   `include "eb_tb_tests_oversampled.svh"
   `include "eb_tb_tests_os_modes.svh"
   `include "eb_tb_tests_os_review.svh"
+  `include "eb_tb_tests_cluster.svh"
 
 endpackage

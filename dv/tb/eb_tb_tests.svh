@@ -175,12 +175,13 @@ class eb_test_base;
   function void report();
     longint events = env.sb.stat(STAT_EVENTS);
     $display(
-        "summary %s: %0d cycles, %0d frames (%0d valid, %0d with an identification), %0d lane words, %0d events (%0d overflow, %0d data lost), %0d accepts (%0d lost), %0d commits, %0d AXI transfers, %0d identifications, %0d parity and %0d lane errors, %0d timing notes",
+        "summary %s: %0d cycles, %0d frames (%0d valid, %0d with an identification), %0d lane words, %0d events (%0d overflow, %0d data lost), %0d accepts (%0d lost), %0d commits, %0d AXI transfers, %0d identifications, %0d objects, %0d parity and %0d lane errors, %0d timing notes",
         name, env.cycle, env.frames.frames, env.frames.valid_frames, env.frames.frames_with_id,
         env.frames.lane_words, events, env.sb.stat(STAT_EVENTS_OVERFLOW), env.sb.stat(
         STAT_EVENTS_DATA_LOST), env.sb.stat(STAT_ACCEPTS), env.sb.stat(STAT_ACCEPTS_LOST),
         env.sb.stat(STAT_COMMITS), env.axil.completed, env.sb.stat(STAT_IDS), env.sb.stat(
-        STAT_PARITY_ERRORS), env.sb.stat(STAT_LANE_ERRORS), env.sb.stat(STAT_AMBIGUOUS));
+        STAT_OBJECTS), env.sb.stat(STAT_PARITY_ERRORS), env.sb.stat(STAT_LANE_ERRORS), env.sb.stat(
+        STAT_AMBIGUOUS));
     if (failure == "") begin
       if (env.sb.mismatches() != 0)
         failure = $sformatf("%0d mismatches, first: %s", env.sb.mismatches(), env.sb.first_error);
@@ -865,7 +866,8 @@ class eb_test_registers extends eb_test_base;
         REG_TP_REPEAT,
         REG_RATE_CONFIG,
         REG_SPY_CONFIG,
-        REG_PLAYBACK_CONFIG
+        REG_PLAYBACK_CONFIG,
+        REG_SEED_THRESHOLD
     };
     foreach (globals[i]) env.read(globals[i], value);
     // release 1.2 as the interface gives it, beside the model's comparison
@@ -893,6 +895,10 @@ class eb_test_registers extends eb_test_base;
     env.read(REG_READOUT_CONFIG, value);
     env.write(channel_address(20, WORD_CAL), 32'hFFFFFFFF, 4'b1000);
     env.read(channel_address(20, WORD_CAL), value);
+    env.write(REG_SEED_THRESHOLD, 32'hFFFFFFFF, 4'b0010);
+    env.read(REG_SEED_THRESHOLD, value);
+    env.write(REG_SEED_THRESHOLD, 32'hFFFFF0FF, 4'b1101);
+    env.read(REG_SEED_THRESHOLD, value);
     for (int i = 0; i < 128; i += 9) begin
       env.write(REG_BUNCH_PATTERN + 16'(4 * i), $urandom());
       env.read(REG_BUNCH_PATTERN + 16'(4 * i), value);
@@ -901,9 +907,11 @@ class eb_test_registers extends eb_test_base;
     env.write(lane_address(2, WORD_PLAYBACK_DATA), 32'h1234);
     env.write(lane_address(2, WORD_PLAYBACK_DATA), 32'h4321);
     env.read(lane_address(2, WORD_PLAYBACK_ADDR), value);
-    // restore the readout settings and the table, commit, and read during the hold-off
+    // restore the readout settings and the table, give objects a seed threshold, commit, and read
+    // during the hold-off
     env.write(REG_DECISION_TABLE, 32'hCCF0F0F0);
     env.write(REG_READOUT_CONFIG, 32'h2825);
+    env.write(REG_SEED_THRESHOLD, 32'd40);
     commit();
     env.wait_front_end(0, 0);
     void'(env.axil.post_write(REG_VETO, 32'd3));
@@ -1215,6 +1223,9 @@ function automatic eb_test_base create_test(string name, eb_env env);
     return create_os_modes_test(name, env);
     "os_veto_train", "os_filter_commit", "os_first_bcr", "os_primary_saturated":
     return create_os_review_test(name, env);
+    "cluster_maps", "cluster_shapes", "cluster_commit", "cluster_masked", "cluster_oversampled",
+        "cluster_reset":
+    return create_cluster_test(name, env);
     default: return create_cover_test(name, env);
   endcase
 endfunction

@@ -5,6 +5,7 @@ module tb;
   parameter int NUM_SLICES = 4;
   localparam int TOWER_LANES = 3 * NUM_SLICES / 4;
   localparam int JET_LANES = NUM_SLICES / 4;
+  localparam int OBJECT_LANES = NUM_SLICES / 4;
 
   logic clk;
 
@@ -16,10 +17,12 @@ module tb;
   eb_axis_if axis (.clk(clk));
 
   wire [16*TOWER_LANES-1:0] tower_data;
-  wire [  16*JET_LANES-1:0] jet_data;
+  wire [16*JET_LANES-1:0] jet_data;
+  wire [16*OBJECT_LANES-1:0] object_data;
 
-  assign port.tower_data = 192'(tower_data);
-  assign port.jet_data   = 64'(jet_data);
+  assign port.tower_data  = 192'(tower_data);
+  assign port.jet_data    = 64'(jet_data);
+  assign port.object_data = 64'(object_data);
 
   eb_top #(
       .NUM_SLICES(NUM_SLICES)
@@ -34,6 +37,7 @@ module tb;
       .tp_fire       (port.tp_fire),
       .m_tower_data  (tower_data),
       .m_jet_data    (jet_data),
+      .m_object_data (object_data),
       .m_lane_sof    (port.lane_sof),
       .m_axis_tdata  (axis.tdata),
       .m_axis_tvalid (axis.tvalid),
