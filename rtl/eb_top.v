@@ -1,7 +1,8 @@
 // Eyebright-PPR top level. The timing unit makes the tag of the current cycle
 // and the tag chain carries it past every stage. The slices run in lockstep in
 // eb_slice_array and hand their sample words to the readout and their results
-// to the sums, the framing, the readout and the rate meters. The register block
+// to the sums, the framing, the readout and the rate meters, and eb_cluster
+// seeds trigger objects from the jet elements of the sums. The register block
 // reaches the slices over one configuration bus, and the learning engine of the
 // bunch-position correction sends its install writes to all of them. rst_n
 // drives only the reset tree, and the transfer ports stay closed while the
@@ -21,6 +22,7 @@ module eb_top #(
     output wire                                 tp_fire,
     output wire [3*NUM_SLICES/4*`EB_LANE_W-1:0] m_tower_data,
     output wire [  NUM_SLICES/4*`EB_LANE_W-1:0] m_jet_data,
+    output wire [  NUM_SLICES/4*`EB_LANE_W-1:0] m_object_data,
     output wire                                 m_lane_sof,
     output wire [               `EB_AXIS_W-1:0] m_axis_tdata,
     output wire                                 m_axis_tvalid,
@@ -63,6 +65,7 @@ module eb_top #(
   localparam OFF_ID_IN = `EB_OFF_ID_IN;
   localparam OFF_DECIDE_OUT = `EB_OFF_DECIDE_OUT;
   localparam OFF_RESULT_OUT = `EB_OFF_RESULT_OUT;
+  localparam OFF_CLUSTER_IN = `EB_OFF_CLUSTER_IN;
   localparam OFF_FRAME_HEADER = `EB_OFF_FRAME_HEADER;
 
   // reset tree, one branch per slice and per chip-level unit
@@ -73,7 +76,8 @@ module eb_top #(
   localparam UNIT_READOUT = 4;
   localparam UNIT_REGS = 5;
   localparam UNIT_LEARN = 6;
-  localparam UNITS = 7;
+  localparam UNIT_CLUSTER = 7;
+  localparam UNITS = 8;
 
   wire [NUM_SLICES*`EB_SLICE_RESETS-1:0] slice_rst_n;
   wire [UNITS-1:0] unit_rst_n;
@@ -137,6 +141,7 @@ module eb_top #(
   wire [TAG_W-1:0] tag_76 = tag_taps[OFF_ID_IN*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_78 = tag_taps[OFF_DECIDE_OUT*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_79 = tag_taps[OFF_RESULT_OUT*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_95 = tag_taps[OFF_CLUSTER_IN*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_104 = tag_taps[(OFF_FRAME_HEADER-1)*TAG_W+:TAG_W];
   wire [TAG_W-1:0] tag_105 = tag_taps[OFF_FRAME_HEADER*TAG_W+:TAG_W];
   wire [`EB_PHASE_W-1:0] phase_next;
@@ -155,6 +160,7 @@ module eb_top #(
   wire [`EB_CROSSING_W-1:0] orbit_length;
   wire [`EB_LIMITS_W-1:0] set_limits;
   wire input_mode;
+  wire [`EB_SEED_THR_W-1:0] seed_threshold;
   wire [`EB_VETO_W-1:0] veto;
   wire [`EB_RAW_W-1:0] sat_code;
   wire [`EB_TABLE_W-1:0] decision_table;
@@ -243,6 +249,9 @@ module eb_top #(
   // sums
   wire [NUM_SLICES*`EB_CHANNELS_PER_SLICE/4*`EB_JET_W-1:0] jet_element;
   wire [`EB_TOTAL_W-1:0] crossing_total;
+
+  // trigger objects, one column per jet lane
+  wire [NUM_SLICES/4*`EB_OBJECT_COLUMN_W-1:0] object_column;
 
   // bunch-position correction: learning registers and status
   wire learn_enable;
@@ -469,6 +478,17 @@ module eb_top #(
       .crossing_total(crossing_total)
   );
 
+  eb_cluster #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_cluster (
+      .clk           (clk),
+      .rst_n         (unit_rst_n[UNIT_CLUSTER]),
+      .tag_95        (tag_95),
+      .seed_threshold(seed_threshold),
+      .jet_element   (jet_element),
+      .object_column (object_column)
+  );
+
   eb_frame #(
       .NUM_SLICES(NUM_SLICES)
   ) u_frame (
@@ -482,8 +502,10 @@ module eb_top #(
       .result_word   (result_word),
       .jet_element   (jet_element),
       .crossing_total(crossing_total),
+      .object_column (object_column),
       .m_tower_data  (m_tower_data),
       .m_jet_data    (m_jet_data),
+      .m_object_data (m_object_data),
       .m_lane_sof    (m_lane_sof)
   );
 
@@ -553,6 +575,7 @@ module eb_top #(
       .orbit_length        (orbit_length),
       .set_limits          (set_limits),
       .input_mode          (input_mode),
+      .seed_threshold      (seed_threshold),
       .veto                (veto),
       .sat_code            (sat_code),
       .decision_table      (decision_table),

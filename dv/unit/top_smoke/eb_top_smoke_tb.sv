@@ -9,7 +9,8 @@ module eb_top_smoke_tb #(
   localparam int CHANNELS = NUM_SLICES * PHASES;
   localparam int TOWER_LANES = 3 * NUM_SLICES / 4;
   localparam int JET_LANES = NUM_SLICES / 4;
-  localparam int LANES = TOWER_LANES + JET_LANES;
+  localparam int OBJECT_LANES = NUM_SLICES / 4;
+  localparam int LANES = TOWER_LANES + JET_LANES + OBJECT_LANES;
   localparam int WORDS = `EB_FRAME_WORDS;
   localparam int HEADER_OFFSET = 105;
 
@@ -22,6 +23,10 @@ module eb_top_smoke_tb #(
   localparam int PULSE_CHANNEL = 17;
   localparam int PULSE_RAW = 1000;
   localparam int PULSE_FIRST_ORBIT = 3;
+
+  // The pulse makes jet element 4 (column 0, row 4) 1000 with zero
+  // neighbours, so it is one object with ET 1000 just above this threshold.
+  localparam int SEED_THRESHOLD = PULSE_RAW - 1;
 
   // a window of 5 with every channel, header, header and trailer
   localparam int EVENT_BEATS = 3 + CHANNELS * 6 / 4;
@@ -40,6 +45,7 @@ module eb_top_smoke_tb #(
   wire tp_fire;
   wire [TOWER_LANES*16-1:0] m_tower_data;
   wire [JET_LANES*16-1:0] m_jet_data;
+  wire [OBJECT_LANES*16-1:0] m_object_data;
   wire m_lane_sof;
   wire [63:0] m_axis_tdata;
   wire m_axis_tvalid;
@@ -78,6 +84,7 @@ module eb_top_smoke_tb #(
       .tp_fire       (tp_fire),
       .m_tower_data  (m_tower_data),
       .m_jet_data    (m_jet_data),
+      .m_object_data (m_object_data),
       .m_lane_sof    (m_lane_sof),
       .m_axis_tdata  (m_axis_tdata),
       .m_axis_tvalid (m_axis_tvalid),
@@ -204,7 +211,8 @@ module eb_top_smoke_tb #(
 
   function automatic logic [15:0] lane_word(int lane);
     if (lane < TOWER_LANES) return m_tower_data[16*lane+:16];
-    return m_jet_data[16*(lane-TOWER_LANES)+:16];
+    if (lane < TOWER_LANES + JET_LANES) return m_jet_data[16*(lane-TOWER_LANES)+:16];
+    return m_object_data[16*(lane-TOWER_LANES-JET_LANES)+:16];
   endfunction
 
   function automatic logic [15:0] crc_word(logic [15:0] crc, logic [15:0] word);
@@ -268,7 +276,13 @@ module eb_top_smoke_tb #(
         if (lane == TOWER_LANES && pulse) begin
           expected[`EB_PAYLOAD_BITS-1-(PULSE_CHANNEL/4)*12-:12] = 12'(PULSE_RAW);
         end
-        if (lane >= TOWER_LANES && pulse) expected[27:4] = 24'(PULSE_RAW);
+        if (lane >= TOWER_LANES && lane < TOWER_LANES + JET_LANES && pulse)
+          expected[27:4] = 24'(PULSE_RAW);
+        // one object: count 1, then row, saturation bit and cluster ET
+        if (lane == TOWER_LANES + JET_LANES && pulse) begin
+          expected[207:204] = 4'd1;
+          expected[203:183] = {4'((PULSE_CHANNEL / 4) % 15), 1'b0, 16'(PULSE_RAW)};
+        end
         if (payload != expected)
           fail($sformatf(
                "lane %0d frame of %0d: payload %h, expected %h", lane, start, payload, expected));
@@ -312,7 +326,8 @@ module eb_top_smoke_tb #(
         fail("transfer port open during reset");
     end
     if (!reset_stage3) begin
-      if (m_tower_data != '0 || m_jet_data != '0 || m_lane_sof) fail("lanes not zero in reset");
+      if (m_tower_data != '0 || m_jet_data != '0 || m_object_data != '0 || m_lane_sof)
+        fail("lanes not zero in reset");
       if (!busy || irq || tp_fire) fail("busy low, irq or tp_fire in reset");
       headers_after_reset = 0;
       frame_word = WORDS;
@@ -320,7 +335,8 @@ module eb_top_smoke_tb #(
     if (!rst_n || !reset_stage3) return;
 
     // lanes stay zero after reset until the first header
-    if (headers_after_reset == 0 && !m_lane_sof && (m_tower_data != '0 || m_jet_data != '0))
+    if (headers_after_reset == 0 && !m_lane_sof &&
+        (m_tower_data != '0 || m_jet_data != '0 || m_object_data != '0))
       fail("lanes not zero before the first header");
 
     // header pacing and frames
@@ -480,6 +496,11 @@ module eb_top_smoke_tb #(
     axil_read(channel_address(0, 0, `EB_WORD_ZS_THR), data);
     if (data != 32'h0000_0123) fail($sformatf("ZS_THR read back %h", data));
     axil_write(16'h0040, ORBIT - 1);
+    axil_read(16'h0090, data);
+    if (data != 32'd0) fail($sformatf("SEED_THRESHOLD after reset %h", data));
+    axil_write(16'h0090, SEED_THRESHOLD);
+    axil_read(16'h0090, data);
+    if (data != 32'(SEED_THRESHOLD)) fail($sformatf("SEED_THRESHOLD read back %h", data));
     axil_write(16'h0004, 32'h1);
 
     // first BCR, in phase 6 so that it cuts a frame short
