@@ -193,7 +193,7 @@ Reset
 ``rst_n`` is synchronous and active low. We say that ``rst_n`` is low in cycle
 ``t`` when the rising edge that ends cycle ``t`` samples it low. The port drives
 only a reset tree of two register stages, with one branch for every slice and
-one for every chip-level unit (timing, tag chain, sums, framing, readout,
+one for every chip-level unit (timing, tag chain, sums, cluster seeding, framing, readout,
 registers, learning engine). A slice branch has one second-stage register for each unit of the
 slice. Every unit sees the reset two cycles after the port. The reset
 clears every counter, every piece of control state, every shadow and active
