@@ -20,6 +20,7 @@ module eb_frame_checker #(
     input logic [                                  `EB_TOTAL_W-1:0] crossing_total,
     input logic [                    3*NUM_SLICES/4*`EB_LANE_W-1:0] m_tower_data,
     input logic [                      NUM_SLICES/4*`EB_LANE_W-1:0] m_jet_data,
+    input logic [                      NUM_SLICES/4*`EB_LANE_W-1:0] m_object_data,
     input logic                                                     m_lane_sof,
     input logic                                                     gather_bank,
     input logic                                                     frame_start,
@@ -151,6 +152,7 @@ module eb_frame_checker #(
     end
     for (int lane = 0; lane < NUM_SLICES / 4; lane++) begin
       if (m_jet_data[lane*`EB_LANE_W+:`EB_LANE_W] != header_0) lanes_same = 1'b0;
+      if (m_object_data[lane*`EB_LANE_W+:`EB_LANE_W] != header_0) lanes_same = 1'b0;
     end
   end
 
@@ -172,11 +174,11 @@ module eb_frame_checker #(
 
   a_zero_after_reset :
   assert property (@(posedge clk) disable iff (1'b0)
-      !unit_rst_n |=> (m_tower_data == '0 && m_jet_data == '0 && !m_lane_sof));
+      !unit_rst_n |=> (m_tower_data == '0 && m_jet_data == '0 && m_object_data == '0 && !m_lane_sof));
 
   a_zero_until_header :
   assert property (@(posedge clk)
-      (quiet && !m_lane_sof) |-> (m_tower_data == '0 && m_jet_data == '0));
+      (quiet && !m_lane_sof) |-> (m_tower_data == '0 && m_jet_data == '0 && m_object_data == '0));
 
   // Once synchronized the phase never moves, so headers are 15 cycles apart,
   // and a frame that is not valid carries a zero payload. The tag of the
@@ -204,7 +206,7 @@ module eb_frame_checker #(
   a_invalid_payload_zero :
   assert property (@(posedge clk)
       (frame_invalid && !m_lane_sof && word_count >= 1 && word_count <= `EB_PAYLOAD_WORDS) |->
-      (m_tower_data == '0 && m_jet_data == '0));
+      (m_tower_data == '0 && m_jet_data == '0 && m_object_data == '0));
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
@@ -222,6 +224,7 @@ bind eb_frame eb_frame_checker #(
     .crossing_total(crossing_total),
     .m_tower_data  (m_tower_data),
     .m_jet_data    (m_jet_data),
+    .m_object_data (m_object_data),
     .m_lane_sof    (m_lane_sof),
     .gather_bank   (gather_bank),
     .frame_start   (frame_start),
