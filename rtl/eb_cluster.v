@@ -1,9 +1,9 @@
-// Local-maximum seeding over the jet elements of a crossing, taken as a grid of
-// NUM_SLICES/4 columns by 15 rows (row 0 at the top, column 0 at the left).
-// Every pair of neighbours is decided by one compare whose result serves both
-// elements, so two neighbours are never both seeds, and beside the seed test a
-// separable 3x3 window sum gives the cluster ET. Each column then steers its
-// seeds into eight slots in row order, six register stages after jet_element.
+// Local-maximum seeding over the jet elements of a crossing, taken as a grid
+// of NUM_SLICES/4 columns by 15 rows with row 0 at the top and column 0 at the
+// left. One compare per pair of neighbours serves both elements, so two
+// neighbours are never both seeds. Beside the seed test a separable 3x3 window
+// sum gives the cluster ET, and each column steers its seeds into eight slots
+// in row order, six register stages after jet_element.
 `include "eb_defs.vh"
 
 module eb_cluster #(
