@@ -16,6 +16,7 @@ dv/sva/eb_decide_checker.sv
 dv/sva/eb_subtime_checker.sv
 dv/sva/eb_time_word_checker.sv
 dv/sva/eb_sum_checker.sv
+dv/sva/eb_cluster_checker.sv
 dv/sva/eb_invariants_checker.sv
 dv/sva/eb_readout_order_checker.sv
 dv/sva/eb_align_cover.sv
