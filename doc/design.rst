@@ -64,6 +64,9 @@ Units
    * - ``eb_sum``
      - chip
      - jet elements and crossing total
+   * - ``eb_cluster``
+     - chip
+     - cluster seeds and objects of the jet elements, active seed threshold
    * - ``eb_frame``
      - chip
      - gather banks, framing, CRC
@@ -775,6 +778,83 @@ builds an even slice with no ``eb_subtime`` and no partner paths. ``eb_slice``
 is also laid out, checked for equivalence and run from reset as an odd slice
 (``SLICE = 1``, run ``eb_slice_odd``), and ``eb_subtime`` on its own, so that
 the estimate and the paths from the link are placed and timed.
+
+Cluster seeding
+---------------
+
+``eb_cluster`` sits between ``eb_sum`` and ``eb_frame``. It takes the jet
+elements that ``eb_sum`` holds from ``T0(n) + 95`` to ``T0(n) + 109`` and gives
+``object_column``, one word of 172 bits per column (count and eight slots, as
+in the object-lane payload). It works on the whole grid of a crossing at once
+and runs freely, with no valid bit: stage ``k`` holds crossing ``n`` from
+``T0(n) + 95 + k`` to ``T0(n) + 109 + k``, so ``object_column`` in cycle ``t``
+is the result of ``jet_element`` in cycle ``t - 6``.
+
+.. list-table:: Stages of ``eb_cluster``
+   :header-rows: 1
+
+   * - Stage
+     - Holds crossing ``n`` from
+     - Work before the register
+   * - 1
+     - ``T0(n) + 96``
+     - none (input register of the elements)
+   * - 2
+     - ``T0(n) + 97``
+     - one compare per pair of neighbours, ``v > T``, sums of three rows within
+       a column, any of the three at 4095
+   * - 3
+     - ``T0(n) + 98``
+     - seed test, sums of three column sums (the 3 by 3 window), saturation
+   * - 4
+     - ``T0(n) + 99``
+     - per column, prefix counts of the seeds, and the objects with the ET set
+       to 65535 when saturated
+   * - 5
+     - ``T0(n) + 100``
+     - per column, one-hot select of the seeds into the slots, object count
+   * - 6
+     - ``T0(n) + 101``
+     - none (output register, ``object_column``)
+
+Each element compares itself with its four higher neighbours to the south,
+northeast, east and southeast (row 0 at the top, column 0 at the left). The
+compare bit is set when the higher neighbour is strictly greater. The higher
+element uses the bit and the lower one its complement, so the pair is decided
+once for both, and two neighbours can never both be seeds. A pair that leaves
+the grid compares with zero and is a constant. The large build has 185
+compares, the small build 14. The window sum is separable: stage 2 adds three
+rows within every column (14 bits) and stage 3 adds three of these column sums
+(16 bits), with zero columns and rows outside the grid. The three-row sum of
+stage 2 is the longest path of the unit in synthesis.
+
+The steering (``eb_cluster_column``, one per column) counts the seeds in every
+row and the rows above it with a four-level parallel prefix in stage 4. In
+stage 5, slot ``i`` takes the seed whose count is ``i + 1``, so the slots are in
+row order and the slots from the object count on select nothing and stay zero.
+For example, seeds in rows 3 and 5 give counts 1 and 2 there, row 3 goes to
+slot 0, row 5 to slot 1, and the count of row 14, 2, is the object count.
+
+The active seed threshold is a register of ``eb_cluster``, reset to 0 and
+loaded with ``seed_threshold`` at the end of the cycle in which ``tag_95``
+shows the commit bit with phase 0, which is ``T0(B) + 95`` for a commit at
+crossing ``B``. Only stage 2 reads it, while stage 1 holds the elements of one
+crossing, from ``T0(n) + 96`` to ``T0(n) + 110``. Every cycle of crossing
+``B`` therefore sees the new value and every cycle of ``B - 1`` the old one. The
+word that ``eb_frame`` loads at ``T0(B) + 105`` went through stage 2 in cycle
+``T0(B) + 100`` with the new threshold, and the word of ``B - 1``, loaded at
+``T0(B) + 90``, went through it at ``T0(B) + 85`` with the old one. The shadow
+cannot change in between, because shadow writes are held off from ``T0(B)`` to
+``T0(B) + 127``.
+
+``eb_frame`` loads ``object_column`` at the header cycle ``T0(n) + 105``
+together with the jet elements, while stage 6 holds crossing ``n`` (from
+``T0(n) + 101`` to ``T0(n) + 115``). The six stages fit between the elements
+and the header, so the header of every lane stays at ``T0(n) + 105`` on both
+builds. Only the active threshold is reset. The data registers are not, like
+those of ``eb_sum``, because the frames after reset are not valid and carry a
+zero payload until a tag made after reset reaches offset 105, and by then the
+six stages hold elements again.
 
 Reset
 -----
