@@ -26,3 +26,4 @@ dv/sva/eb_chip_cover.sv
 dv/sva/eb_bunch_ped_cover.sv
 dv/sva/eb_bunch_learn_cover.sv
 dv/sva/eb_oversampled_cover.sv
+dv/sva/eb_cluster_cover.sv
