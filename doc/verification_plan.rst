@@ -115,6 +115,17 @@ Requirement identifiers
    * - FN-OS-03
      - oversampled mode, commits: the mode of a crossing, the setup change of
        the partner channels, sums, frame flag, rate meters and event header
+   * - FN-OB-01
+     - trigger objects: seeds over the grid of jet elements with the tie rule
+       and the grid edges, cluster ET of the 3 by 3 window, saturation, at
+       most 8 objects a column
+   * - FN-OB-02
+     - object lanes: count, slots in row order, flags, and the header, CRC and
+       not-valid rule of the other lanes, objects of crossing ``n`` in the frame
+       of ``n``
+   * - FN-OB-03
+     - ``SEED_THRESHOLD``: shadow register, new value for the objects of the
+       commit crossing on, reset value 0
    * - PF-01
      - latency: ET no later than 8 crossings after its peak sample's input word
    * - PF-02
@@ -582,6 +593,65 @@ differs from its primary outside the crossings that the interface allows after
 a mode-setting commit. It also checks the format of every time word and flag 4
 of every frame at the ports.
 
+.. list-table:: Trigger objects
+   :header-rows: 1
+
+   * - Test
+     - Content
+     - Requirements
+   * - ``cluster_crosscheck`` (script)
+     - the model's objects against a NumPy search over shifted views of the
+       padded grid, on random maps of one and four columns whose values make
+       ties, plateaus, 0, 4095, ``T`` and ``T + 1`` frequent, with thresholds
+       0, 4094 and 4095 among the random ones, and the example of the
+       interface with its payload words 0x2300, 0x7828 and 0x03C0
+     - FN-OB-01, FN-OB-02
+   * - ``cluster_maps``
+     - random maps on every channel, threshold 1500, values drawn from a few
+       per map or from the whole range
+     - FN-OB-01, FN-OB-02
+   * - ``cluster_shapes``
+     - plateaus of two and three elements in a column, along a row and on
+       diagonals, the bent plateau of the interface example and its mirror
+       image (one seed), seeds on every corner and edge, 0 to 8 seeds in a
+       column, 8 in each of two columns (also saturated), saturated elements
+       inside and just outside windows, the largest unsaturated window sum
+       (36,788), values at ``T`` and ``T + 1``, and ``T = 4095``. The small
+       build takes the one-column counterparts
+     - FN-OB-01, FN-OB-02
+   * - ``cluster_commit``
+     - ``SEED_THRESHOLD`` from 600 to 1200, written and committed between
+       accepts, with one map in crossings ``B - 3`` to ``B + 2`` that loses
+       three seeds a column at ``B``
+     - FN-OB-03, FN-RG-02
+   * - ``cluster_masked``
+     - software-masked channels and parity errors inside windows
+     - FN-OB-01, FN-AL-02
+   * - ``cluster_oversampled``
+     - oversampled mode with late samples on every partner channel, which the
+       elements leave out
+     - FN-OB-01, FN-OS-03
+   * - ``cluster_reset``
+     - resets of three, one and two cycles with maps and accepts in flight. A
+       ``SEED_THRESHOLD`` read posted in the first reset starts in the first
+       cycle after it and returns 0, a write posted in the second is committed
+       by the setup that follows, and after the third, with no access, the
+       objects use the reset value 0
+     - FN-OB-03, FN-RS-01
+
+The cluster tests leave the channel registers at their reset values (``a2 = 1``,
+slope 256) and run without noise on a zero pedestal, so the tower ET of a
+crossing is its raw code when the samples of the crossings on either side are
+zero. With ``VETO`` at 0 a map can use every second crossing, or alternate
+towers of each element in consecutive crossings. The testbench splits every
+element of a map into towers at random (4095 comes from one tower at 1023),
+and a masked, parity-flagged or partner channel gets a large decoy code that
+would change the seeds if it were summed. Once the model has processed a
+crossing, the test compares its jet elements, the threshold in force and the
+count and slots of every column with the map and with its own search of the
+seed rule, and for the shapes also with seed rows worked out by hand. The
+scoreboard compares every word of the object lanes.
+
 The skew sweep with the collision assertion (R4) and the bunch-pattern cases
 (R3) run in the ``align`` and ``timing`` unit tests, and the top-level tests
 draw random skews. Arm and trigger in one write and the accept and test-pulse
@@ -791,6 +861,12 @@ point is listed with its reason in ``dv/coverage/cover_exclusions.tsv``. An
 exclusion of a point that is hit fails as well. Measures on the overflow runs
 use the event flags at the stream, so they do not depend on how the accept
 queue keeps its runs.
+
+The object cover points are taken at the ports by ``eb_cluster_cover``, bound to
+``eb_top``. It rebuilds every valid frame of the jet and object lanes, and it
+follows ``SEED_THRESHOLD`` writes on the AXI4-Lite port to the next frame with
+the commit flag. The bent plateau needs two columns, so it is excluded on the
+small build, and ``cluster_shapes_large`` builds it.
 
 Target definitions
 ------------------
