@@ -174,6 +174,22 @@ DRAWS = [
             "top": {"test": "os_corr_one_small", "files": ["rtl/eb_top.v"], "since": "915e385"},
         },
     },
+    {
+        "draw": 7,
+        "seed": "eyebright-ppr mutants draw 7",
+        "control": 15,
+        "datapath": 15,
+        "units": {
+            "cluster": {"test": "cluster", "files": ["rtl/eb_cluster.v", "rtl/eb_cluster_column.v"]},
+            "frame_large": {"test": "frame_large", "files": ["rtl/eb_frame.v"], "since": "fce3b62"},
+            "regs": {
+                "test": "regs",
+                "files": ["rtl/eb_regs.v", "rtl/eb_regs_map.v", "rtl/eb_regs_shadow.v"],
+                "since": "fce3b62",
+            },
+            "top": {"test": "top_smoke_small", "files": ["rtl/eb_top.v"], "since": "fce3b62"},
+        },
+    },
 ]
 
 
