@@ -58,6 +58,9 @@ $(call sim_test, frame_small, frame_small)
 $(call unit_test, learn_engine, eb_bunch_learn_tb, +incdir+rtl dv/unit/bunch_learn/eb_bunch_learn_tb.f)
 $(call sim_build, learn_engine_small, eb_bunch_learn_tb, +incdir+rtl dv/unit/bunch_learn/eb_bunch_learn_tb.f, -GNUM_SLICES=4)
 $(call sim_test, learn_engine_small, learn_engine_small)
+$(call unit_test, cluster, eb_cluster_tb, dv/unit/cluster/eb_cluster_tb.f)
+$(call sim_build, cluster_small, eb_cluster_tb, dv/unit/cluster/eb_cluster_tb.f, -GNUM_SLICES=4)
+$(call sim_test, cluster_small, cluster_small)
 
 # top level
 $(call unit_test, top_smoke_large, eb_top_smoke_tb, dv/unit/top_smoke/eb_top_smoke_tb.f)
