@@ -99,6 +99,7 @@ class eb_cluster_map;
   int expected_rows[$];  // seed rows worked out by hand, one mask per column
   int parity[$];  // channels given a parity error in this crossing
   bit checked;
+  bit port_seen;
 
   function new(int columns, string label, int half);
     grid = new(columns);
@@ -129,6 +130,7 @@ class eb_test_cluster extends eb_test_base;
   int columns_with[CLUSTER_SLOTS+1];
   int decoys;
   int parity_towers;
+  int port_frames;
 
   function new(eb_env env, string name);
     super.new(env, name);
@@ -152,6 +154,9 @@ class eb_test_cluster extends eb_test_base;
   virtual task run();
     env.reset(6);
     configure();
+    fork
+      watch_ports();
+    join_none
     body();
     finish_cluster();
   endtask
@@ -337,6 +342,8 @@ class eb_test_cluster extends eb_test_base;
     int             seen;
     map.checked = 1;
     maps_checked++;
+    if (!map.port_seen)
+      env.sb.error({"object-lane frame at the ports, ", where}, "compared", "never seen");
     grid.threshold = threshold_at(n);
     seen = eb_model_seed_threshold_of(env.sb.model, n);
     if (seen != grid.threshold)
@@ -386,13 +393,69 @@ class eb_test_cluster extends eb_test_base;
   endtask
 
   // maps of crossings that a reset cuts off are never checked
+  // Crossing numbers start again after a reset, so the maps go with it
   function void forget();
-    longint cut[$];
-    foreach (maps[n]) if (!maps[n].checked) cut.push_back(n);
-    foreach (cut[i]) maps.delete(cut[i]);
+    maps.delete();
     tower_of.delete();
     last_placed = -10;
   endfunction
+
+  // Object-lane payload of a column as the interface packs it, with flag bit 2 and without
+  // bits 3 and 1, which the scoreboard checks
+  function bit [207:0] payload(eb_cluster_grid grid, int column);
+    bit [207:0] bits = '0;
+    bits[207:204] = 4'(grid.count[column]);
+    for (int i = 0; i < CLUSTER_SLOTS; i++) begin
+      bits[203-21*i-:21] = 21'(grid.slot[CLUSTER_SLOTS*column+i]);
+      if (i < grid.count[column] && grid.slot[CLUSTER_SLOTS*column+i][16]) bits[2] = 1;
+    end
+    return bits;
+  endfunction
+
+  // The object lanes of every map's frame, word by word at the ports, against our own search.
+  // The frame of crossing n starts 105 cycles after T0(n), seven crossings on.
+  task watch_ports();
+    forever begin
+      @(negedge env.port.clk);
+      if (env.port.lane_sof === 1'b1 && env.port.object_data[3] === 1'b0) begin
+        longint s = eb_model_seq(env.sb.model);
+        for (longint n = s - 8; n <= s - 6; n++) begin
+          if (maps.exists(
+                  n
+              ) && !maps[n].port_seen && eb_model_crossing_of(
+                  env.sb.model, n
+              ) == int'(env.port.object_data[15:4])) begin
+            compare_frame(n);
+            break;
+          end
+        end
+      end
+    end
+  endtask
+
+  task compare_frame(longint n);
+    eb_cluster_map          map = maps[n];
+    eb_cluster_grid         grid = map.grid;
+    bit             [207:0] want            [4];
+    map.port_seen  = 1;
+    grid.threshold = threshold_at(n);
+    grid.search();
+    for (int j = 0; j < columns; j++) want[j] = payload(grid, j);
+    for (int w = 1; w <= 13; w++) begin
+      @(negedge env.port.clk);
+      for (int j = 0; j < columns; j++) begin
+        bit [15:0] expected = want[j][207-16*(w-1)-:16];
+        bit [15:0] seen = env.port.object_data[16*j+:16];
+        bit [15:0] checked_bits = w == 13 ? 16'hFFF5 : 16'hFFFF;
+        if (((expected ^ seen) & checked_bits) != 0)
+          env.sb.error(
+              $sformatf(
+              "object lane %0d word %0d at the port, %s, crossing seq %0d", j, w, map.label, n),
+              $sformatf("%04x (bits %04x)", expected, checked_bits), $sformatf("%04x", seen));
+      end
+    end
+    port_frames++;
+  endtask
 
   // Random maps: values drawn from a small palette that holds 0, T, T + 1 and 4095, so that
   // ties, plateaus and values at the threshold are frequent, or from the whole range
@@ -441,6 +504,7 @@ class eb_test_cluster extends eb_test_base;
       failure = $sformatf(
           "%0d accepts never left as events", eb_model_events_pending(env.sb.model)
       );
+    $display("%s: %0d object-lane frames of maps compared at the ports", name, port_frames);
     $display(
         "%s: %0d maps checked, %0d objects (%0d saturated, %0d on a plateau), columns with 0 to 8 objects: %0d %0d %0d %0d %0d %0d %0d %0d %0d, %0d decoy towers, %0d parity errors",
         name, maps_checked, objects, saturated_objects, plateau_seeds, columns_with[0],
@@ -504,6 +568,19 @@ class eb_test_cluster_shapes extends eb_test_cluster;
     return rows;
   endfunction
 
+  // column 0 of the interface example gives the payload words 0x2300, 0x7828 and 0x03C0
+  function void example_words(eb_cluster_map map);
+    bit [207:0] bits;
+    bit [ 15:0] words[13] = '{'h2300, 'h7828, 'h03C0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    map.grid.threshold = 50;
+    map.grid.search();
+    bits = payload(map.grid, 0);
+    foreach (words[w])
+    if (bits[207-16*w-:16] != words[w])
+      env.sb.error($sformatf("payload word %0d of the interface example", w + 1), $sformatf(
+                   "%04x", words[w]), $sformatf("%04x packed by the test", bits[207-16*w-:16]));
+  endfunction
+
   function void shapes_under_50(ref eb_cluster_map list[$]);
     eb_cluster_map map;
     bit wide = columns == 4;
@@ -556,6 +633,7 @@ class eb_test_cluster_shapes extends eb_test_cluster;
       map.grid.put(3, 11, 100);
       map.grid.put(2, 10, 100);
       expect_rows(map, (1 << 3) | (1 << 5), 0, 1 << 10, 0);
+      example_words(map);
     end else begin
       expect_rows(map, (1 << 3) | (1 << 5));
     end
