@@ -649,8 +649,10 @@ and a masked, parity-flagged or partner channel gets a large decoy code that
 would change the seeds if it were summed. Once the model has processed a
 crossing, the test compares its jet elements, the threshold in force and the
 count and slots of every column with the map and with its own search of the
-seed rule, and for the shapes also with seed rows worked out by hand. The
-scoreboard compares every word of the object lanes.
+seed rule, and for the shapes also with seed rows worked out by hand. It also
+holds the object lanes of each map's frame at the ports to the payload packed
+from its own search, except flag bits 3 and 1, and the scoreboard compares
+every word of the object lanes with the model.
 
 The skew sweep with the collision assertion (R4) and the bunch-pattern cases
 (R3) run in the ``align`` and ``timing`` unit tests, and the top-level tests
