@@ -22,7 +22,10 @@ FORMAL_CHECKS := \
   eb_readout.bmc \
   eb_readout.cover \
   eb_frame.prove \
-  eb_frame.cover
+  eb_frame.cover \
+  eb_cluster.prove \
+  eb_cluster.slots \
+  eb_cluster.cover
 
 formal.eb_accept_queue.ecr_wrap.depth := 280
 formal.eb_decide.cover.depth := 24
@@ -33,6 +36,8 @@ formal.eb_readout_front.cover.depth := 30
 formal.eb_event_out.cover.depth := 20
 formal.eb_readout.bmc.depth := 18
 formal.eb_readout.cover.depth := 18
+formal.eb_cluster.slots.depth := 10
+formal.eb_cluster.cover.depth := 12
 
 # The order proof takes about 5 minutes of CPU, longer on a loaded machine.
 formal.eb_accept_queue.order_no_reuse.timeout := 900
