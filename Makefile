@@ -29,11 +29,16 @@ check_params = $(build_params.$(1))
 ifeq ($(MAKELEVEL),0)
 .NOTPARALLEL:
 endif
-SUB_MAKE = $(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
-
 CHECK_GOALS := lint test test-second elab coverage formal mutants
 DEFAULT_GOALS := lint test elab
 CHECK_RUN_GOALS := $(filter $(CHECK_GOALS),$(patsubst all,$(DEFAULT_GOALS),$(or $(MAKECMDGOALS),all)))
+
+# The sub-makes are told which goals run together, because a goal may then
+# leave work to another (coverage to test).
+CHECKS_TOGETHER ?= $(CHECK_RUN_GOALS)
+SUB_MAKE = $(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) \
+  CHECKS_TOGETHER='$(CHECKS_TOGETHER)'
+
 CHECK_PRIORITY := formal test coverage mutants test-second lint elab
 CHECK_START := $(BUILD)/checks.start
 

@@ -77,6 +77,10 @@ sim_test_fails = $(eval $(call sim_test_template,$(strip $(1)),$(strip $(2)),$(s
 # $(call unit_test,TEST,TOP,FILES[,PLUSARGS[,PREREQUISITES]])
 unit_test = $(call sim_build,$(1),$(2),$(3))$(call sim_test,$(1),$(1),$(4),$(5))
 
+# Prerequisites may name a build through sim_dir, which coverage may redefine
+# after the test list is read.
+.SECONDEXPANSION:
+
 include dv/tests.mk
 
 # The chip-level builds take the longest, the large ones most, so they start
@@ -85,18 +89,22 @@ include dv/tests.mk
 # next, the longest limit first.
 SIM_CHIP_TOPS ?= tb eb_top_smoke_tb
 SIM_CHIP_BUILDS = $(foreach top,$(SIM_CHIP_TOPS),$(foreach build,$(SIM_BUILDS),$(if $(filter $(top),$(build.$(build).top)),$(build))))
-SIM_FIRST = $(foreach build,$(filter %_large,$(SIM_CHIP_BUILDS)) $(filter-out %_large,$(SIM_CHIP_BUILDS)),$(BUILD)/sim/$(build)/build.ok)
+SIM_FIRST = $(foreach build,$(filter %_large,$(SIM_CHIP_BUILDS)) $(filter-out %_large,$(SIM_CHIP_BUILDS)),$(call sim_dir,$(build))/build.ok)
 SIM_LIMITS = $(shell printf '%s\n' $(foreach test,$(TESTS),$(test.$(test).timeout)) | sort -n -r -u)
 SIM_NEXT = $(foreach limit,$(SIM_LIMITS),$(foreach test,$(TESTS),$(if $(filter $(limit),$(test.$(test).timeout)),$(BUILD)/test/$(test)/result)))
 
 KNOWN_FAIL := $(sort $(patsubst KNOWN_FAIL.%,%,$(filter KNOWN_FAIL.%,$(.VARIABLES))))
 UNLISTED_KNOWN_FAIL := $(filter-out $(TESTS),$(KNOWN_FAIL))
 TEST_RESULTS := $(foreach test,$(TESTS),$(BUILD)/test/$(test)/result)
-TEST_BUILD_CPU = $(foreach build,$(sort $(foreach test,$(TESTS),$(test.$(test).build))),$(BUILD)/sim/$(build)/cpu)
+TEST_BUILD_CPU = $(foreach build,$(sort $(foreach test,$(TESTS),$(test.$(test).build))),$(call sim_dir,$(build))/cpu)
+
+# $(call sim_dir,BUILD) is the folder of a build, and $(call sim_run_args,TEST,BUILD)
+# the options that a run of it needs. Coverage redefines both when the test
+# goal runs on its instrumented builds.
+sim_dir = $(BUILD)/sim/$(1)
+sim_run_args =
 
 shell_quote = '$(subst ','\'',$(1))'
-
-.SECONDEXPANSION:
 
 # A failed build leaves no build.ok, and every test of it then fails on its own.
 $(BUILD)/sim/%/build.ok: FORCE
@@ -112,13 +120,15 @@ $(BUILD)/sim/%/build.ok: FORCE
 	  grep -E '^%(Error|Warning)' $(@D)/build.log | head -n 10; \
 	fi
 
-$(BUILD)/test/%/result: $(BUILD)/sim/$$(test.$$*.build)/build.ok $$(test.$$*.deps) FORCE
+$(BUILD)/test/%/result: $$(call sim_dir,$$(test.$$*.build))/build.ok $$(test.$$*.deps) FORCE
+	@rm -f $(@D)/coverage.dat
 	@dv/scripts/run_check.sh --name $* --dir $(@D) --pass-line \
 	  --timeout $(or $(test.$*.timeout),$(SIM_TIMEOUT)) \
-	  --needs $(BUILD)/sim/$(test.$*.build)/build.ok \
+	  --needs $(call sim_dir,$(test.$*.build))/build.ok \
 	  $(if $(test.$*.expect),--expect-failure $(call shell_quote,$(test.$*.expect))) \
 	  $(if $(KNOWN_FAIL.$*),--known-issue $(call shell_quote,$(KNOWN_FAIL.$*))) \
-	  -- $(BUILD)/sim/$(test.$*.build)/sim $(SIM_PLUSARGS) $(test.$*.args)
+	  -- $(call sim_dir,$(test.$*.build))/sim $(SIM_PLUSARGS) $(test.$*.args) \
+	  $(call sim_run_args,$*,$(test.$*.build))
 
 .PHONY: test-run
 test-run: $(TEST_RESULTS)

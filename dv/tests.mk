@@ -141,12 +141,13 @@ $(BUILD)/test/cluster_crosscheck/result: dv/scripts/cluster_crosscheck.py dv/mod
 # from the dump that the model writes where EB_LEARN_DUMP points
 LEARN_DUMP := $(BUILD)/test/learn_crosscheck/learn_dump.txt
 TESTS += learn_crosscheck
-$(BUILD)/test/learn_crosscheck/result: $(BUILD)/sim/tb_small/build.ok $(PULSE_TABLES) FORCE
+$(BUILD)/test/learn_crosscheck/result: $$(call sim_dir,tb_small)/build.ok $(PULSE_TABLES) FORCE
 	@rm -f $(LEARN_DUMP)
 	@dv/scripts/run_check.sh --name learn_crosscheck --dir $(@D) --pass-line \
-	  --needs $(BUILD)/sim/tb_small/build.ok -- \
-	  sh -c 'EB_LEARN_DUMP=$(LEARN_DUMP) $(BUILD)/sim/tb_small/sim $(SIM_PLUSARGS) \
-	    +TEST=bunch_learn +SEED=1 +PULSES=$(BUILD)/pulses +LEARN_DUMP=$(LEARN_DUMP) && \
+	  --needs $(call sim_dir,tb_small)/build.ok -- \
+	  sh -c 'EB_LEARN_DUMP=$(LEARN_DUMP) $(call sim_dir,tb_small)/sim $(SIM_PLUSARGS) \
+	    +TEST=bunch_learn +SEED=1 +PULSES=$(BUILD)/pulses +LEARN_DUMP=$(LEARN_DUMP) \
+	    $(call sim_run_args,learn_crosscheck,tb_small) && \
 	    $(PYTHON) dv/scripts/learn_crosscheck.py $(LEARN_DUMP)'
 
 # Target measurements. The pulse table has 40 steps per ns, so random phases are fine-grained.

@@ -134,9 +134,9 @@ module eb_cluster_formal #(
 
   // Elements from 0 to 15 or 4095, and a threshold from 0 to 14 or 4095.
   // This keeps 0, T, T + 1 and 4095 and many ties in every map, and keeps
-  // the sums small. The sums of full-range elements in an adder tree of
-  // another shape than ours left the solver without an answer for minutes
-  // in each step. The unit testbench takes the full range.
+  // the sums small. With full-range elements, and with elements of 0, T,
+  // T + 1 and 4095 for a free T, the solver took minutes for each step that
+  // checks the slots. The unit testbench takes the full range.
   always_comb begin
     if (started) begin
       assume (seed_threshold < `EB_SEED_THR_W'(15) || seed_threshold == `EB_SEED_THR_W'(JET_MAX));

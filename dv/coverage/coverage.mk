@@ -25,7 +25,6 @@ COV_TESTS = $(foreach test,$(TESTS),$(if $(test.$(test).build),$(if \
   $(test.$(test).expect)$(KNOWN_FAIL.$(test))$(filter $(test.$(test).build),$(COV_SKIP_BUILDS)),,$(test))))
 COV_LEFT_OUT = $(filter-out $(COV_TESTS),$(TESTS))
 COV_RESULTS = $(foreach test,$(COV_TESTS),$(COV_DIR)/test/$(test)/result)
-COV_DATABASES = $(foreach test,$(COV_TESTS),$(COV_DIR)/test/$(test)/coverage.dat)
 COV_RTL := $(wildcard rtl/*.v)
 
 # The chip-level testbenches take the longest builds, so theirs start first.
@@ -63,19 +62,41 @@ COV_LONG_RESULTS = $(foreach test,$(COV_TESTS),$(if $(test.$(test).timeout),$(CO
 
 COV_FIRST = $(foreach build,$(COV_FIRST_BUILDS),$(COV_DIR)/sim/$(build)/build.ok)
 
+check.coverage.clean = $(COV_DIR)/test $(COV_DIR)/report
+
+# When the test goal runs beside this one, it runs the counted tests on the
+# instrumented builds and leaves their databases, and no plain build is made
+# of those. Every such build and run is then made once, and coverage only
+# reads the results.
+COV_WITH_TEST := $(and $(filter test,$(CHECKS_TOGETHER)),$(filter coverage,$(CHECKS_TOGETHER)))
+
+ifneq ($(COV_WITH_TEST),)
+COV_SHARED_BUILDS := $(COV_BUILDS)
+COV_RESULT_DIR := $(BUILD)/test
+COV_BUILD_CPU :=
+sim_dir = $(if $(filter $(1),$(COV_SHARED_BUILDS)),$(COV_DIR)/sim/$(1),$(BUILD)/sim/$(1))
+sim_run_args = $(if $(filter $(2),$(COV_SHARED_BUILDS)),+verilator+coverage+file+$(BUILD)/test/$(1)/coverage.dat)
+
+coverage-run:
+else
+COV_RESULT_DIR := $(COV_DIR)/test
+COV_BUILD_CPU = $(foreach build,$(COV_BUILDS),$(COV_DIR)/sim/$(build)/cpu)
+
 coverage-run: $(COV_FIRST) $(COV_LONG_RESULTS) $(COV_RESULTS)
 
-check.coverage.clean = $(COV_DIR)/test $(COV_DIR)/report
 check.coverage.first = $(COV_FIRST)
 check.coverage.next = $(COV_LONG_RESULTS)
+endif
+
+COV_DATABASES = $(foreach test,$(COV_TESTS),$(COV_RESULT_DIR)/$(test)/coverage.dat)
 
 # A failed test or a missing database fails the target after the report.
 coverage: checks-run
 	@start=$$(date +%s); \
 	status=0; \
-	dv/scripts/summarize.sh --started $(CHECK_START) \
-	  --cpu-also "$(foreach build,$(COV_BUILDS),$(COV_DIR)/sim/$(build)/cpu)" \
-	  coverage $(COV_DIR)/test $(COV_TESTS) || status=1; \
+	$(if $(COV_WITH_TEST),echo "coverage: counted from the runs of the test goal on the instrumented builds";) \
+	dv/scripts/summarize.sh $(if $(COV_WITH_TEST),--no-cpu,--started $(CHECK_START) --cpu-also "$(COV_BUILD_CPU)") \
+	  coverage $(COV_RESULT_DIR) $(COV_TESTS) || status=1; \
 	$(if $(COV_LEFT_OUT),echo "coverage: not counted: $(COV_LEFT_OUT)";) \
 	dv/scripts/cpu_time.sh $(COV_DIR)/report.cpu $(PYTHON) dv/coverage/report.py --out $(COV_DIR)/report --minimum $(COV_MIN) \
 	  --exclusions dv/coverage/exclusions.tsv --cover-points dv/coverage/cover_points.tsv \

@@ -5,11 +5,13 @@ set -u
 started=""
 goal=""
 cpu_also=""
+count_cpu=1
 while [ $# -gt 0 ]; do
   case "$1" in
     --started) started=$2; shift 2 ;;
     --goal) goal=$2; shift 2 ;;
     --cpu-also) cpu_also=$2; shift 2 ;;
+    --no-cpu) count_cpu=0; shift ;;
     *) break ;;
   esac
 done
@@ -67,7 +69,7 @@ fi
 cpu_sum() {
   cat -- "$@" 2> /dev/null | awk '{ total += $1 } END { printf "%.1f\n", total }'
 }
-if [ $# -gt 0 ]; then
+if [ $# -gt 0 ] && [ $count_cpu -eq 1 ]; then
   checks_cpu=$(cpu_sum "${cpu_files[@]}")
   if [ -n "$cpu_also" ]; then
     # shellcheck disable=SC2086
