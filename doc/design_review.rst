@@ -9,7 +9,8 @@ the bunch-position correction added cases R16 to R19, and a review of the
 coefficient sets switched by train position added cases R20 to R23. A review
 of the 80 MHz oversampled input mode added cases R24 to R28, cases R29 and
 R30 were found when that mode was written into the specification, and a review
-of that specification added cases R31 to R36. Each row
+of that specification added cases R31 to R36. A review of the cluster
+seeding over jet elements added cases R37 to R41. Each row
 gives the failing case, its severity, the fix that is now in the
 specification, and the test or run that covers it. Every test named here is in
 the suite.
@@ -381,6 +382,55 @@ the suite.
        cannot be reached at the ports, and ``os_first_bcr`` checks the
        pattern (identified at ``n``, ``mid'`` set at ``n`` and clear at
        ``n+1``) at the first crossing that can hold it, ``m + 6``
+   * - R37
+     - Large build, ``T = 50``, elements 3 (column 0, row 3), 5 (column 0,
+       row 5) and 19 (column 1, row 4) at 100 and every other element of rows
+       2 to 6 of columns 0 and 1 at 10. Element 19 fails its strict compare
+       with element 3, and elements 3 and 5 both pass, so one plateau gives
+       two objects that share element 19, against the claim of one seed per
+       plateau.
+     - medium
+     - The specification states the true property: no two neighbours are
+       both seeds, a plateau that is a local maximum above ``T`` has a seed
+       on its lowest element, and a plateau bent across columns can give
+       more. The case is its worked example.
+     - ``cluster_shapes``, ``cluster``, ``cluster_crosscheck``,
+       ``make formal`` (``eb_cluster``)
+   * - R38
+     - The cluster budget started at ``T0(n)+95`` while the latency table gave
+       about six cycles after the last ET, and its fallback moved every frame
+       by as much as needed, though the last payload word at 118 leaves two
+       cycles to the 120-cycle requirement.
+     - low
+     - eb_sum holds the elements from ``T0(n)+95``, eb_cluster takes six
+       stages and hands its objects to the frame at ``T0(n)+101``, and the
+       header stays at ``T0(n)+105``. No frame moved.
+     - ``latency``, ``cluster``, ``cluster_maps``
+   * - R39
+     - A column with eight seeds (rows 0, 2, ... 14) forces the next column to
+       none, so a cover point for eight seeds in every column of the large
+       grid can never be hit.
+     - low
+     - The densest maps are eight seeds in each of two columns that are not
+       neighbours (16 in all), and eight in the small build's column.
+     - ``cluster_shapes``, ``cluster``
+   * - R40
+     - ``T`` changes from 100 to 200 at a wrap. A local maximum of 150 gives an
+       object at crossing 3563 and none at crossing 0, and the events of those
+       crossings look alike apart from the crossing number, so result words
+       cannot rebuild the objects next to a threshold commit.
+     - low
+     - Objects are not read out, and the specification says what events
+       cannot rebuild.
+     - ``cluster_commit``
+   * - R41
+     - The ports were said to be final from the first landing on, and the
+       object lanes add ``m_object_data``.
+     - low
+     - Ports are final within a release. This release adds
+       ``m_object_data`` with the specification, testbench and register
+       header.
+     - ``smoke``, ``top_smoke``
    * - 15
      - With the run FIFO full, an accept enters the queue behind the newest run
        and the next overflow extends that run, so one event is duplicated and

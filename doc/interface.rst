@@ -1408,6 +1408,9 @@ like any other read (``ARREADY`` does not wait), and its response waits:
 ``RVALID`` rises only after the hold-off, the copy-back and the clear after
 reset have ended, and the data are those of the shadow bank at that time. A
 commit request also waits for the end of the bunch-pattern clear after reset.
+The clear does not hold off a ``COMMIT`` write: its handshake completes as
+usual (subject to the other hold-off rules above), the pending flag is set, and
+the commit takes effect at the first boundary at which the clear has ended.
 
 Each function switches at a fixed crossing:
 
@@ -2155,6 +2158,9 @@ Meeting requests
      - one commit
    * - Commit that finds the bunch-pattern copy running
      - waits for the next boundary, pending stays set
+   * - ``COMMIT`` write during the bunch-pattern clear after reset
+     - handshake completed, pending set, commit at the first boundary after
+       the clear has ended
    * - Commit that changes the orbit length
      - the new length applies from the commit orbit on
    * - Counter clear in the cycle of an increment
