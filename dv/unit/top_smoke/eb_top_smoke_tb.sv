@@ -28,6 +28,11 @@ module eb_top_smoke_tb #(
   // neighbours, so it is one object with ET 1000 just above this threshold.
   localparam int SEED_THRESHOLD = PULSE_RAW - 1;
 
+  // A second commit raises the threshold to the pulse ET from this orbit on,
+  // so from its crossing 0 the pulse is no longer above it and gives no object.
+  localparam int RAISED_THRESHOLD = PULSE_RAW;
+  localparam int RAISED_ORBIT = 5;
+
   // a window of 5 with every channel, header, header and trailer
   localparam int EVENT_BEATS = 3 + CHANNELS * 6 / 4;
 
@@ -191,10 +196,13 @@ module eb_top_smoke_tb #(
   logic synced;
   int model_phase;
   int pulse_start[$];
+  int pulse_orbit[$];
   int frames_valid;
   int frames_invalid;
   int frames_checked_content;
   int pulse_frames;
+  int object_frames;
+  int no_object_frames;
   int headers_after_reset;
   logic [15:0] frame_words[LANES][WORDS];
   int frame_word;
@@ -230,14 +238,21 @@ module eb_top_smoke_tb #(
     int start;
     logic valid;
     logic pulse;
+    logic object;
     logic [`EB_PAYLOAD_BITS-1:0] payload;
 
     start = frame_cycle - HEADER_OFFSET;
     valid = synced && start > bcr_cycle;
     if (valid) frames_valid++;
     else frames_invalid++;
-    pulse = 1'b0;
-    foreach (pulse_start[i]) if (pulse_start[i] == start) pulse = 1'b1;
+    pulse  = 1'b0;
+    object = 1'b0;
+    foreach (pulse_start[i]) begin
+      if (pulse_start[i] == start) begin
+        pulse  = 1'b1;
+        object = pulse_orbit[i] < RAISED_ORBIT;
+      end
+    end
     if (pulse) pulse_frames++;
 
     for (int lane = 0; lane < LANES; lane++) begin
@@ -279,9 +294,13 @@ module eb_top_smoke_tb #(
         if (lane >= TOWER_LANES && lane < TOWER_LANES + JET_LANES && pulse)
           expected[27:4] = 24'(PULSE_RAW);
         // one object: count 1, then row, saturation bit and cluster ET
-        if (lane == TOWER_LANES + JET_LANES && pulse) begin
+        if (lane == TOWER_LANES + JET_LANES && object) begin
           expected[207:204] = 4'd1;
           expected[203:183] = {4'((PULSE_CHANNEL / 4) % 15), 1'b0, 16'(PULSE_RAW)};
+        end
+        if (lane == TOWER_LANES + JET_LANES && pulse) begin
+          if (object) object_frames++;
+          else no_object_frames++;
         end
         if (payload != expected)
           fail($sformatf(
@@ -356,8 +375,10 @@ module eb_top_smoke_tb #(
     end
 
     // pulse crossings, by the nominal cycle of channel 0
-    if (front_running && front_phase == 0 && pulse_crossing(front_orbit, front_crossing))
+    if (front_running && front_phase == 0 && pulse_crossing(front_orbit, front_crossing)) begin
       pulse_start.push_back(cycle);
+      pulse_orbit.push_back(front_orbit);
+    end
 
     // readout stream
     if (m_axis_tvalid && m_axis_tready) begin
@@ -388,6 +409,8 @@ module eb_top_smoke_tb #(
     frames_invalid = 0;
     frames_checked_content = 0;
     pulse_frames = 0;
+    object_frames = 0;
+    no_object_frames = 0;
     headers_after_reset = 0;
     frame_word = WORDS;
     events = 0;
@@ -518,6 +541,14 @@ module eb_top_smoke_tb #(
     axil_read(16'h0004, data);
     if (data[0] != 1'b0) fail("commit still pending");
 
+    // raised threshold, committed at the start of RAISED_ORBIT
+    while (!(front_orbit == RAISED_ORBIT - 1 && front_crossing == 12)) @(negedge clk);
+    axil_write(16'h0090, RAISED_THRESHOLD);
+    axil_read(16'h0090, data);
+    if (data != 32'(RAISED_THRESHOLD)) fail($sformatf("SEED_THRESHOLD read back %h", data));
+    axil_write(16'h0004, 32'h1);
+    if (front_orbit != RAISED_ORBIT - 1) fail("threshold commit requested too late");
+
     // one accept once the pipeline memory is full
     wait_until(reset_end + L1A_CROSSING * PHASES + 7);
     if (busy) fail("busy after 128 crossings");
@@ -532,7 +563,14 @@ module eb_top_smoke_tb #(
         "eb_top_smoke_tb NUM_SLICES=%0d: %0d cycles, %0d valid frames (%0d with content checked, %0d pulses), %0d not valid, %0d events",
         NUM_SLICES, cycle, frames_valid, frames_checked_content, pulse_frames, frames_invalid,
         events);
+    $display(
+        "eb_top_smoke_tb: %0d pulses checked with an object, %0d without one at the raised threshold",
+        object_frames, no_object_frames);
     if (frames_checked_content < 100 || pulse_frames < 10) fail("too few frames checked");
+    if (object_frames < 4 || no_object_frames < 8)
+      fail($sformatf(
+           "%0d pulse objects and %0d pulses without one checked", object_frames, no_object_frames
+           ));
     if (events != 1) fail($sformatf("%0d events for one accept", events));
     if (errors != 0) $fatal(1, "FAIL eb_top_smoke_tb: %0d errors", errors);
     $display("PASS eb_top_smoke_tb");
