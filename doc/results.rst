@@ -1194,6 +1194,85 @@ release run and with 26.5 ps in the run of the table, on the same path from
 ``tag_0[16]``. The readout's RTL did not change between the two, but its tag
 ports grew by the renumber bit.
 
+Layout of the trigger-object units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The trigger objects add ``eb_cluster`` as a layout run and change two units
+that were laid out before, ``eb_frame`` (the object lanes) and ``eb_regs``
+(``SEED_THRESHOLD``). ``eb_cluster`` keeps its default of 16 slices, the grid
+of four columns by 15 rows of the large build. In the single column of the
+small build the east compares fold away and the threshold drives 15 compares
+instead of 60, so the large grid is the harder case for timing. ``eb_frame``
+and ``eb_regs`` keep the size of the small build as before.
+
+No other laid-out unit changed, so we laid out these three alone, with one
+``make pnr PNR_RUNS="eb_cluster eb_frame eb_regs"`` on commit a1c3f06 (its
+RTL, constraints, layout settings and tool scripts are those of commit
+3efaa4e). That goal also ran the reset run of the small build whole. It took
+11.4 minutes on four cores beside other runs, 335 s of them in the synthesis
+of the small build, and the layouts took 128 s (``eb_cluster``), 73 s
+(``eb_frame``) and 85 s (``eb_regs``). The rows below are printed from its
+results by ``syn/layout_table.py`` and replace nothing in the table above,
+whose rows of ``eb_frame`` and ``eb_regs`` are those of release 1.3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (registers)
+     - Cell area um²
+     - WC setup / hold ps
+     - BC setup / hold ps
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Reset
+   * - ``eb_cluster``
+     - 20,783 (5,489)
+     - 3,668
+     - 531.6 / 37.1
+     - 898.1 / 6.7
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_frame``
+     - 5,557 (2,298)
+     - 1,215
+     - 644.0 / 27.6
+     - 860.0 / 3.7
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_regs``
+     - 9,215 (2,884)
+     - 1,553
+     - 259.4 / 50.5
+     - 391.6 / 9.4
+     - 0
+     - 0
+     - pass
+     - pass
+
+All three layouts route with no unrouted net and no DRC violation, meet setup
+and hold at both corners and are proved equal to their RTL, and their reset
+runs pass. The reset run of the small build as a whole
+(``build/pnr/small/gate/result``) passed too. ``m_object_data`` is one of its
+seven output words and stays known, and only the 64 bits of ``m_axis_tdata``
+stay unknown, as before. ``eb_cluster`` has no one-bit output, so its own reset
+run judges no control output, but it counted all 688 bits of
+``object_column`` known in the 256 cycles after the reset.
+
+Synthesis estimated 81 ps of setup slack for ``eb_cluster``, and the routed
+layout has 531.6 ps at WC, on the three-column window sum from
+``column_sum_reg`` to ``window_sum_reg``. Its thinnest figure is the hold
+slack at BC, 6.7 ps, from ``window_sum_reg`` to ``body_reg`` of a column, a
+stage with no logic between the registers. The hold slack of ``eb_frame`` at
+BC fell from 6.9 ps to 3.7 ps. That path is the payload shift of tower lane 1
+(``payload_reg[27]`` to ``payload_reg[43]``) in ``eb_frame_lane``, which the
+object lanes did not change. We did not look further into why it moved.
+
 Hold at the fast corner after the detailed route
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1345,7 +1424,7 @@ Verification runs
    * - ``make formal``
      - 17 checks pass, 8 of them unbounded proofs
    * - ``make mutants``
-     - 142 rows in six draws: 129 killed, 11 proved equivalent (1 by eqy, 10
+     - 172 rows in seven draws: 159 killed, 11 proved equivalent (1 by eqy, 10
        by a miter proof from reset, 7 of them on a wider top), 2 waived with
        their reasons (m19, m65, see below)
 
@@ -1353,7 +1432,10 @@ These rows come from the ``.ci/run`` of release 1.3 (commit 0dd72eb, see CI
 run time), except the four mutant rows whose lines moved (m15, m83, m87,
 m97) and the five rows of ``eb_subtime`` that change a reset value (m118,
 m121, m122, m124, m126), which ran after it as ``make
-build/mutants/mNN/outcome`` and are killed. Coverage merged the tests of the small build and the unit tests. The
+build/mutants/mNN/outcome`` and are killed, and the 30 rows of the seventh
+draw (m147 to m176), which ran the same way on the object RTL and are killed,
+m176 by the sharpened smoke test (see the seventh draw below).
+Coverage merged the tests of the small build and the unit tests. The
 exclusions are those of release 1.2, five of them at the lines their code
 moved to with the oversampled mode. The
 ten cover points of FN-OS-01 to FN-OS-03 are bound cover properties of the
@@ -1917,6 +1999,174 @@ AND, which ``os_corr_one_small`` missed because it wrote tables and never read
 them. The test now reads back three entries of every table it writes and
 checks them against what it wrote, and the model checks the reads as well, so
 the row is killed (72 reads show 0 where 6 was written).
+
+The seventh draw covers the trigger objects. Its units are ``eb_cluster``
+and ``eb_cluster_column`` whole and the lines changed since commit fce3b62,
+the last before the object RTL, in ``eb_frame``, in ``eb_regs``,
+``eb_regs_map`` and ``eb_regs_shadow``, and in ``eb_top``. The cluster files
+give 19 control and 37 datapath candidates. The changed lines of the other
+files hold none in control and 5, 6 and 1 in datapath, because most of them
+are declarations and port connections. The
+usual spread gives the cluster all 15 control rows and 11 datapath rows,
+``eb_frame`` and the register files 2 each, and ``eb_top`` none, so the rule
+that every unit gets a row moves one datapath row from the cluster to
+``eb_top``. Each row runs the unit test of its file: ``cluster`` (the unit
+testbench at 16 slices with the bound cluster checker), ``frame_large``,
+``regs``, and ``top_smoke_small`` for ``eb_top``. The table was committed
+before any row ran, and the four tests passed on the unchanged RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - File and line
+     - Fault
+     - Outcome
+   * - m147
+     - ``eb_cluster`` 44
+     - threshold commit taken in the phases other than phase 0
+     - killed by ``cluster`` (cluster checker, active threshold not loaded at
+       the commit)
+   * - m148
+     - ``eb_cluster`` 48
+     - reset of the active threshold inverted
+     - killed by ``cluster`` (cluster checker, active threshold after reset)
+   * - m149
+     - ``eb_cluster`` 50
+     - active threshold loaded in every cycle without a commit
+     - killed by ``cluster`` (cluster checker, active threshold held)
+   * - m150
+     - ``eb_cluster`` 76
+     - border rows above and below the grid saturated
+     - killed by ``cluster`` (1,840 failed)
+   * - m151
+     - ``eb_cluster`` 80
+     - element saturated when it is not 4095
+     - killed by ``cluster`` (2,270 failed)
+   * - m152
+     - ``eb_cluster`` 111
+     - south pair set on equal values
+     - killed by ``cluster`` (515 failed)
+   * - m153
+     - ``eb_cluster`` 113
+     - east pair set on equal values
+     - killed by ``cluster`` (504 failed)
+   * - m154
+     - ``eb_cluster`` 114
+     - south-east pair set on equal values
+     - killed by ``cluster`` (521 failed)
+   * - m155
+     - ``eb_cluster`` 116
+     - seed at a value equal to the threshold
+     - killed by ``cluster`` (126 failed)
+   * - m156
+     - ``eb_cluster`` 140
+     - zero column east of the grid saturated
+     - killed by ``cluster`` (1,983 failed)
+   * - m157
+     - ``eb_cluster`` 207
+     - window saturation stuck at 0
+     - killed by ``cluster`` (830 failed)
+   * - m158
+     - ``eb_cluster_column`` 39
+     - own term of every prefix count stuck at 0
+     - killed by ``cluster`` (cluster checker, object count)
+   * - m159
+     - ``eb_cluster_column`` 56
+     - saturation of the object body stuck at 0
+     - killed by ``cluster`` (830 failed)
+   * - m160
+     - ``eb_cluster_column`` 95
+     - slot taken by every seed whose count is not the slot's
+     - killed by ``cluster`` (cluster checker, unused slots zero)
+   * - m161
+     - ``eb_cluster_column`` 97
+     - rows above a slot's reach always taken by it
+     - killed by ``cluster`` (cluster checker, unused slots zero)
+   * - m162
+     - ``eb_cluster`` 59
+     - element register stuck at 0
+     - killed by ``cluster`` (2,323 failed)
+   * - m163
+     - ``eb_cluster`` 75
+     - border rows above and below the grid read 4095
+     - killed by ``cluster`` (1,840 failed)
+   * - m164
+     - ``eb_cluster`` 128
+     - sums of three rows stuck at 0
+     - killed by ``cluster`` (2,270 failed)
+   * - m165
+     - ``eb_cluster`` 167
+     - no seed in row 0
+     - killed by ``cluster`` (1,450 failed)
+   * - m166
+     - ``eb_cluster`` 173
+     - no seed in row 0 or column 0
+     - killed by ``cluster`` (2,207 failed)
+   * - m167
+     - ``eb_cluster`` 183
+     - south-west neighbour never beaten
+     - killed by ``cluster`` (2,300 failed)
+   * - m168
+     - ``eb_cluster`` 189
+     - higher neighbours never held, so no seed
+     - killed by ``cluster`` (2,323 failed)
+   * - m169
+     - ``eb_cluster`` 232
+     - object columns stuck at 0
+     - killed by ``cluster`` (cluster checker, object count)
+   * - m170
+     - ``eb_cluster_column`` 83
+     - object of every row stuck at 0
+     - killed by ``cluster`` (cluster checker, slot row)
+   * - m171
+     - ``eb_cluster_column`` 85
+     - gathered object bits stuck at 0
+     - killed by ``cluster`` (cluster checker, slot row)
+   * - m172
+     - ``eb_frame`` 243
+     - saturation flag of every object lane starts at 1
+     - killed by ``frame_large`` (bit 2 of word 13 set)
+   * - m173
+     - ``eb_frame`` 252
+     - saturation flag of the object lane stuck at 0
+     - killed by ``frame_large`` (bit 2 of word 13 clear)
+   * - m174
+     - ``eb_regs_shadow`` 131
+     - ``SEED_THRESHOLD`` write value stuck at 0
+     - killed by ``regs``
+   * - m175
+     - ``eb_regs_shadow`` 162
+     - ``SEED_THRESHOLD`` reset to 4095
+     - killed by ``regs``
+   * - m176
+     - ``eb_top`` 144
+     - tag at offset 95 stuck at 0, so the seed threshold never commits
+     - survived ``top_smoke_small``, killed by the sharpened test (18 pulses
+       keep their object at the raised threshold)
+
+29 rows are killed on their first run. Those of the threshold, the counts and
+the slot steering are caught by the cluster checker early in ``cluster``, the
+others by its comparison with the objects of the seed rule (failed items of
+the 2,921 that the test checks). The tie rows m152 to m154 fail on the equal
+pairs and the plateaus, and m155 makes a seed of row 0 in the zero maps at
+threshold 0. m176 ties the tag
+of ``eb_cluster`` to zero in ``eb_top``, so the active threshold stays at its
+reset value 0. It is a real change of the object lanes, and neither eqy nor
+the miter proof showed it equivalent. ``top_smoke_small`` missed it because
+its one commit sets the threshold to 999, just below the pulse of 1000, which
+is a seed at threshold 0 as well. The smoke test now writes
+``SEED_THRESHOLD`` = 1000 in crossing 12 of orbit 4 and commits it, and from
+crossing 0 of orbit 5 it expects the pulse to give no object, because 1000 is
+not above 1000. Of the pulses checked, 8 carry the object and 18 must not.
+The row is killed, since all 18 still carry it, and the test passes on the
+unchanged RTL at 4 and at 16 slices. No row needs a proof or a waiver.
+
+The table now holds 172 rows: 159 killed, 11 proved equivalent (1 by eqy, 10
+by a miter proof from reset) and 2 waived (m19, m65). The earlier rows were not
+run again for this draw, so for them these are the outcomes of the run of
+release 1.3, also for the rows in ``eb_frame``, the register files and
+``eb_top``, which the object RTL changed.
 
 Known issues
 ------------

@@ -141,7 +141,7 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds (large 9.3 ps, small 3.4 ps); one whole `make pnr` run on release 1.3: all 19 layout runs (the units, the even and the odd slice, `eb_subtime`) routed with no DRC violation, met setup and hold at WC and BC (thinnest: `eb_slice` 3.2 ps setup at WC, `eb_frame` 6.9 ps hold at BC), all proved equal to their RTL, every reset run passing | `make synth`, `make pnr` |
 | Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 75 of 75 cover points hit (six line and branch exclusions, each with its reason) | `make coverage` |
 | Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved, the veto window also for an even and an odd slice joined by the pair link with the mode free; the readout order without a bound in two halves that meet at the descriptor FIFO; 17 checks pass | `make formal` |
-| Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 142 rows in six draws: 129 killed, 11 proved equivalent, 2 waived | `make mutants` |
+| Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 172 rows in seven draws: 159 killed, 11 proved equivalent, 2 waived | `make mutants` |
 | CI run time | half an hour (aim) | 35 min 3 s on 8 cores (release 1.3, commit 0dd72eb), missed; release 1.2 took 30 min 23 s after two attempts at shortening | `.ci/run` (`make lint test test-second elab coverage formal mutants`) |
 
 ## Known issues
