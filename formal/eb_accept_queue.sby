@@ -21,6 +21,7 @@ ecr_wrap: mode bmc
 ecr_wrap: depth 280
 cover: mode cover
 cover: depth 24
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla

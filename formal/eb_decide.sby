@@ -10,6 +10,7 @@ prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 24
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla

@@ -13,6 +13,7 @@ prove: mode prove
 prove: depth 1
 cover: mode cover
 cover: depth 20
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla

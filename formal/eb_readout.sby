@@ -18,6 +18,7 @@ bmc: mode bmc
 bmc: depth 18
 cover: mode cover
 cover: depth 18
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla

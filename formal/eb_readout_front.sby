@@ -14,6 +14,7 @@ prove: mode prove
 prove: depth 1
 cover: mode cover
 cover: depth 30
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla
