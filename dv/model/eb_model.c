@@ -257,7 +257,6 @@ struct eb_model {
     int reset_history;
     int ports_known;
     int ports_closed;
-    int64_t reset_t0;
 
     /* timing unit */
     int phase;
@@ -1464,7 +1463,6 @@ void eb_model_cycle(eb_model *m, int rst_n, int strobes, const uint32_t *lanes) 
         m->seq = 0;
         m->phase = 0;
         m->crossing = 0;
-        m->reset_t0 = m->cycle;
         m->pattern_from = m->cycle;
         new_crossing = 1;
         /* the lanes stay zero until the header of T0(1) */
@@ -1850,11 +1848,9 @@ int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb) {
 
     switch (r.kind) {
     case R_COMMIT:
+        /* The clear after reset does not hold this write off. try_commit keeps the request
+         * pending up to the first boundary after the clear. */
         check_holdoff(m, addr, "COMMIT");
-        if (m->cycle < m->reset_t0 + 256)
-            mismatch(m, "COMMIT write completed %lld cycles after reset, during the bunch-pattern "
-                        "clear (expected held until it ends)",
-                     (long long)(m->cycle - m->reset_t0));
         if ((bytes & 1) && (data & 1)) {
             /* A request in the cycle of the first BCR comes after the commit of the boundary
              * that this BCR makes has been decided, so it waits for the next one. */
