@@ -5,14 +5,21 @@ COV_MIN ?= 90
 COV_TIMEOUT ?= $(SIM_TIMEOUT)
 
 # The instrumented builds are compiled at -O1, which builds a little faster
-# than the default -Os and runs as fast. At -O0 the readout and register
-# runs are slower by more than the compile time it saves, but the quick unit
-# testbenches (SIM_QUICK_TOPS) take -O0 here as well. The code that runs
+# than the default -Os and runs as fast. At -O0 the readout runs are slower
+# by more than the compile time it saves, but the quick unit testbenches
+# (SIM_QUICK_TOPS) take -O0 here as well. The code that runs
 # once at start-up keeps Verilator's -O0, because on a busy machine gcc took
 # 11 minutes at -O1 on one such file of the tb_small build, and 20 s at -O0,
 # and every test of that build waits for it.
 COV_OPT ?= -O1
 COV_FLAGS := --coverage-line --coverage-user -MAKEFLAGS OPT_GLOBAL=$(COV_OPT)
+
+# The instrumented register testbench runs once, so it takes -O0 as well,
+# while its plain build keeps -O1 for the 32 mutant rows that run it. For
+# regs_small that took 98 s of CPU to build and 19 s to run, against 147 s
+# and 4 s at -O1.
+COV_QUICK_TOPS ?= eb_regs_tb
+cov_opt = $(if $(filter $(build.$(1).top),$(COV_QUICK_TOPS)),$(SIM_QUICK_OPT),$(call sim_opt,$(1),$(COV_OPT)))
 
 # The large builds take two to three times the compile of the small ones,
 # and they hold no statement the small builds lack (the only generate
@@ -40,7 +47,7 @@ $(COV_DIR)/sim/%/build.ok: FORCE
 	@rm -f $@ $(@D)/cpu
 	@if [ -z "$(build.$*.top)" ]; then \
 	  echo "no simulation build is named $*" > $(@D)/build.log; \
-	elif dv/scripts/cpu_time.sh $(@D)/cpu $(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -MAKEFLAGS OPT_FAST=$(call sim_opt,$*,$(COV_OPT)) \
+	elif dv/scripts/cpu_time.sh $(@D)/cpu $(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -MAKEFLAGS OPT_FAST=$(call cov_opt,$*) \
 	    $(build.$*.flags) --Mdir $(@D) -o sim \
 	    --top-module $(build.$*.top) $(call file_args,$(build.$*.files)) > $(@D)/build.log 2>&1; then \
 	  touch $@; \
