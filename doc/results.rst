@@ -835,19 +835,40 @@ Implementation
 --------------
 
 ``make synth`` synthesizes both builds at the ASAP7 slow corner with the RAM
-macros as black boxes. Both rows below come from one ``make SYNTH_THREADS=3
-synth`` on the release 1.3 RTL (commit d61a2f0), which met both builds with no
-change to the RTL. The large build took 936 s and the small one 215 s, on a
-machine busy with other runs. The area includes the macros. Each
-fakeram7_2048x39 takes 3,387 um², so the 162 tables of the large build take
-548,690 um² and the 42 of the small build 142,253 um². In that run the worst
-path of both builds was the read-modify-write of the learning accumulator in
-``eb_bunch_learn`` (``rmw2_sample_reg[0]`` to ``rmw3_new_sum_reg[24]``,
-9.3 ps large, 3.4 ps small), followed in the large build by the slope product
-of the calibration in slice 11 (9.4 ps) and a stage-4 add of the filter in
-slice 12 (9.4 ps). None of the paths that the estimate lists for either
-build (16 each, the worst of each kind) is in ``eb_subtime``, ``eb_decide`` or
-on the pair link.
+macros as black boxes. The rows of the builds below come from one ``make
+SYNTH_THREADS=4 synth`` on the RTL with the trigger objects (commit 3efaa4e),
+which met both builds with no change to the RTL. The large build took 978 s and
+the small one 273 s, on a machine busy with other runs. A first attempt at the
+large build was stopped by the kernel for lack of memory after 1,039 s of CPU
+time, while other runs held most of the 23 GB. The area includes the macros.
+Each fakeram7_2048x39 takes 3,387 um², so the 162 tables of the large build
+take 548,690 um² and the 42 of the small build 142,253 um².
+
+The worst path of the large build is the set compare of the filter in slice 14,
+from the tag chain (``stage_reg[881]``) to ``set_differs_reg[2]`` (0.9 ps),
+then the same compare in slice 0 (10.4 ps) and the peak finder of slice 5, from
+the tag chain (``stage_reg[2360]``) to ``peak_reg`` (13.3 ps). In the small
+build the worst path is that peak finder path in slice 1 (11.0 ps). None of the
+paths that the estimate lists for either build (16 each, the worst of each
+kind) is in ``eb_cluster`` or on the object lanes. ``eb_cluster`` alone (``make
+build/synth/eb_cluster/result``, 16 slices, same commit) has 20,783 cells
+(5,489 registers) and 2,990 um², and meets its estimate with 81 ps. Its worst
+path is the three-row sum of stage 2, from ``element_reg[432]`` to
+``column_sum_reg[530]`` (80.5 ps), a chain of full adders, because synthesis
+spends spare time on area. Against release 1.3 the large build has 27,133 cells
+and 6,341 registers more, and the small one 19,341 and 1,553.
+
+On the release 1.3 RTL (commit d61a2f0) one ``make SYNTH_THREADS=3 synth`` met
+the large build with 9.3 ps and the small one with 3.4 ps, in 936 s and 215 s,
+with 1,181,653 cells (309,921 registers) and 778,925 um² in the large build and
+339,006 cells (91,535 registers) and 206,394 um² in the small one. In that run
+the worst path of both builds was the read-modify-write of the learning
+accumulator in ``eb_bunch_learn`` (``rmw2_sample_reg[0]`` to
+``rmw3_new_sum_reg[24]``, 9.3 ps large, 3.4 ps small), followed in the large
+build by the slope product of the calibration in slice 11 (9.4 ps) and a
+stage-4 add of the filter in slice 12 (9.4 ps). None of the paths that the
+estimate lists for either build (16 each, the worst of each kind) is in
+``eb_subtime``, ``eb_decide`` or on the pair link.
 
 On the release 1.2 RTL (commit 2f454c8) one ``make SYNTH_THREADS=4 synth``
 met the large build with 5.9 ps on the filter total of slice 15 and the small
@@ -865,17 +886,22 @@ where another run is named.
      - Macros
      - Setup slack at 1,667 ps
    * - large
-     - 1,181,653 (309,921)
-     - 778,925 um²
+     - 1,208,786 (316,262)
+     - 782,643 um²
      - 162 fakeram7_2048x39, 8 fakeram7_256x256, 1 fakeram7_256x32,
        176 fakeregfile_128x64
-     - 9.3 ps (met), estimate of the layout by synthesis
+     - 0.9 ps (met), estimate of the layout by synthesis
    * - small
-     - 339,006 (91,535)
-     - 206,394 um²
+     - 358,347 (93,088)
+     - 207,970 um²
      - 42 fakeram7_2048x39, 2 fakeram7_256x256, 1 fakeram7_256x32,
        44 fakeregfile_128x64
-     - 3.4 ps (met), same estimate
+     - 11.0 ps (met), same estimate
+   * - ``eb_cluster`` alone
+     - 20,783 (5,489)
+     - 2,990 um²
+     - none
+     - 81 ps (met), same estimate
 
 The oversampled mode adds no macro. Each odd slice holds an ``eb_subtime``
 (1,885 cells and 629 registers when synthesized alone), the tag is one bit
@@ -2228,8 +2254,11 @@ Known issues
        Synthesis met the large build with 9.3 ps and the small one with
        3.4 ps, both on the accumulator of ``eb_bunch_learn``, and
        ``eb_decide`` alone met its estimate with 4.5 ps on the path from the
-       tag through the threshold compares to the candidate register. An RTL
-       change in any of these units can tip them.
+       tag through the threshold compares to the candidate register. With the
+       trigger objects, synthesis met the large build with 0.9 ps on the set
+       compare of the filter, and the layout of ``eb_frame`` met hold at BC
+       with 3.7 ps on a tower lane. An RTL change in any of these units can
+       tip them.
    * - CI run time
      - The quiet ``.ci/run`` of release 1.3 took 2,103 s (35 min 3 s) on an
        8-core machine, past the half hour that the requirements aim at. The
