@@ -1,14 +1,20 @@
 # IV-03 on eb_frame with NUM_SLICES = 4: the bank read at a valid header
 # holds the header's crossing, the payload words carry it, and a valid gather
 # never writes the bank being framed.
+# objects: the same with the object lanes, whose header is the tower
+# lanes' header and whose payload words carry the object column held for the
+# header's crossing; unbounded, k-induction of depth 16.
 # prove: unbounded, k-induction of depth 3. cover: bounded, depth 80.
 [tasks]
 prove
+objects
 cover
 
 [options]
 prove: mode prove
 prove: depth 3
+objects: mode prove
+objects: depth 16
 cover: mode cover
 cover: depth 80
 
@@ -16,7 +22,9 @@ cover: depth 80
 smtbmc bitwuzla
 
 [script]
-read_slang -I . eb_crc16_step.v eb_frame_lane.v eb_frame.v eb_frame_formal.sv --top eb_frame_formal
+prove: read_slang -I . eb_crc16_step.v eb_frame_lane.v eb_frame.v eb_frame_formal.sv --top eb_frame_formal
+objects: read_slang -D EB_FORMAL_OBJECTS -I . eb_crc16_step.v eb_frame_lane.v eb_frame.v eb_frame_formal.sv --top eb_frame_formal
+cover: read_slang -D EB_FORMAL_OBJECTS -I . eb_crc16_step.v eb_frame_lane.v eb_frame.v eb_frame_formal.sv --top eb_frame_formal
 prep -top eb_frame_formal
 
 [files]

@@ -17,6 +17,7 @@ module eb_frame_formal #(
     input logic [                        NUM_SLICES*`EB_LANE_W-1:0] result_word,
     input logic [NUM_SLICES*`EB_CHANNELS_PER_SLICE/4*`EB_JET_W-1:0] jet_element,
     input logic [                                  `EB_TOTAL_W-1:0] crossing_total,
+    input logic [             NUM_SLICES/4*`EB_OBJECT_COLUMN_W-1:0] object_column,
     input logic [                                              1:0] watch_slice,
     input logic [                                  `EB_PHASE_W-1:0] watch_phase
 );
@@ -160,6 +161,7 @@ module eb_frame_formal #(
 
   wire [TOWER_LANES*WORD_W-1:0] m_tower_data;
   wire [  JET_LANES*WORD_W-1:0] m_jet_data;
+  wire [  JET_LANES*WORD_W-1:0] m_object_data;
   wire                          m_lane_sof;
 
   eb_frame #(
@@ -175,8 +177,10 @@ module eb_frame_formal #(
       .result_word   (result_word),
       .jet_element   (jet_element),
       .crossing_total(crossing_total),
+      .object_column (object_column),
       .m_tower_data  (m_tower_data),
       .m_jet_data    (m_jet_data),
+      .m_object_data (m_object_data),
       .m_lane_sof    (m_lane_sof)
   );
 
@@ -381,6 +385,140 @@ module eb_frame_formal #(
       a_bank_owned : assert (!(header && frame_valid && gather_good) || gather_bank != frame_bank);
     end
   end
+
+`ifdef EB_FORMAL_OBJECTS
+  // Object lanes. eb_cluster holds the objects of crossing n from T0(n) + 101
+  // to T0(n) + 115, the cycles in which tag_101 shows crossing n, and its
+  // columns are well formed: a count of 0 to 8 and zero slots from the count
+  // on. We record the column when tag_101 opens a crossing, and the frame of
+  // that crossing must carry it.
+  localparam int COLUMN_W = `EB_OBJECT_COLUMN_W;
+  localparam int SLOT_W = `EB_OBJECT_W;
+  localparam int SLOTS = `EB_OBJECT_SLOTS;
+  localparam int OBJECT_TAP = `EB_OFF_CLUSTER_IN + `EB_CLUSTER_STAGES - `EB_OFF_RESULT_OUT;
+
+  logic [`EB_TAG_W-1:0] tag_101;
+  logic [JET_LANES*COLUMN_W-1:0] object_last_reg;
+  logic [JET_LANES*COLUMN_W-1:0] object_record_reg;
+  logic [`EB_INDEX_W-1:0] object_record_index_reg;
+  logic object_record_valid_reg;
+
+  assign tag_101 = tag_taps[OBJECT_TAP*`EB_TAG_W+:`EB_TAG_W];
+
+  function automatic logic column_legal(logic [COLUMN_W-1:0] column);
+    logic [3:0] count;
+    count = column[`EB_OBJECT_COUNT];
+    if (count > 4'(SLOTS)) return 1'b0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (i >= int'(count) && column[(SLOTS-1-i)*SLOT_W+:SLOT_W] != '0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic column_saturated(logic [COLUMN_W-1:0] column);
+    logic saturated;
+    saturated = 1'b0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (i < int'(column[`EB_OBJECT_COUNT]))
+        saturated |= column[(SLOTS-1-i)*SLOT_W+`EB_OBJECT_SAT];
+    end
+    return saturated;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    object_last_reg <= object_column;
+    if (!rst_n) begin
+      object_record_valid_reg <= 1'b0;
+    end else if (tag_101[`EB_TAG_VALID] && tag_101[`EB_TAG_PHASE] == '0) begin
+      object_record_valid_reg <= 1'b1;
+      object_record_reg <= object_column;
+      object_record_index_reg <= tag_101[`EB_TAG_INDEX];
+    end
+  end
+
+  logic [JET_LANES-1:0] object_columns_legal;
+
+  always_comb begin
+    for (int lane = 0; lane < JET_LANES; lane++) begin
+      object_columns_legal[lane] = column_legal(object_column[lane*COLUMN_W+:COLUMN_W]);
+    end
+  end
+
+  always_comb begin
+    if (started) begin
+      assume (&object_columns_legal);
+      if (tag_101[`EB_TAG_VALID] && tag_101[`EB_TAG_PHASE] != '0)
+        assume (object_column == object_last_reg);
+    end
+  end
+
+  // the payload of every object lane, latched at the header; bit 3 is the
+  // jet lane's bit 3 and is checked against that lane
+  logic object_checking_reg;
+  logic [JET_LANES*PAYLOAD_BITS-1:0] object_expected_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      object_checking_reg <= 1'b0;
+    end else if (header) begin
+      object_checking_reg <= 1'b1;
+      for (int lane = 0; lane < JET_LANES; lane++) begin
+        automatic logic [COLUMN_W-1:0] column = object_record_reg[lane*COLUMN_W+:COLUMN_W];
+        object_expected_reg[lane*PAYLOAD_BITS+:PAYLOAD_BITS] <= frame_valid ?
+            {column, 32'b0, 1'b0, column_saturated(column), tag_105[`EB_TAG_OVERSAMPLED], 1'b0} :
+            '0;
+      end
+    end else if (word == LAST_PHASE) begin
+      object_checking_reg <= 1'b0;
+    end
+  end
+
+  logic [JET_LANES*WORD_W-1:0] object_expected_word;
+  logic [JET_LANES*WORD_W-1:0] object_word_mask;
+
+  always_comb begin
+    for (int lane = 0; lane < JET_LANES; lane++) begin
+      object_expected_word[lane*WORD_W+:WORD_W] =
+          WORD_W'(object_expected_reg[lane*PAYLOAD_BITS+:PAYLOAD_BITS] >>
+          (WORD_W * (`EB_PAYLOAD_WORDS - int'(word))));
+      object_word_mask[lane*WORD_W+:WORD_W] = (int'(word) == `EB_PAYLOAD_WORDS) ? 16'hFFF7 : 16'hFFFF;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (started && rst_n) begin
+      // the column framed at a valid header is the one recorded for its crossing
+      a_object_record_of_header :
+      assert (!(header && frame_valid) || (object_record_valid_reg &&
+          object_record_index_reg == tag_105[`EB_TAG_INDEX]));
+      // same header on the object lanes as on the tower lanes
+      a_object_header : assert (!header || m_object_data == {JET_LANES{m_tower_data[WORD_W-1:0]}});
+      // payload words 1 to 13 from the column of the header's crossing
+      a_object_payload :
+      assert (!(object_checking_reg && !header && word != LAST_PHASE) ||
+          (m_object_data & object_word_mask) == object_expected_word);
+      // induction helpers: the record stays the held column of its crossing,
+      // and a frame that is not valid is expected to carry zeros
+      h_object_checking :
+      assert (object_checking_reg == checking_reg &&
+          (!object_checking_reg || checking_valid_reg || object_expected_reg == '0));
+      h_object_record :
+      assert (!(object_record_valid_reg && tag_101[`EB_TAG_VALID] &&
+          tag_101[`EB_TAG_INDEX] == object_record_index_reg) || object_record_reg == object_column);
+      // bit 3 of word 13 as bit 3 of the jet lane
+      a_object_mid :
+      assert (!(object_checking_reg && int'(word) == `EB_PAYLOAD_WORDS) ||
+          (m_object_data & {JET_LANES{16'h0008}}) == (m_jet_data & {JET_LANES{16'h0008}}));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (started && rst_n) begin
+      c_object_payload :
+      cover (object_checking_reg && int'(word) == 2 && object_expected_reg[PAYLOAD_BITS-1-:4] != '0);
+    end
+  end
+`endif
 
   // Induction helper: neighbouring taps of the chain are one legal step of
   // the tag apart, so an induction trace starts from a possible history.

@@ -22,6 +22,7 @@ FORMAL_CHECKS := \
   eb_readout.bmc \
   eb_readout.cover \
   eb_frame.prove \
+  eb_frame.objects \
   eb_frame.cover \
   eb_cluster.prove \
   eb_cluster.slots \
@@ -52,6 +53,7 @@ FORMAL_NEXT := \
 
 # A check that is a known issue still runs, and gets one line with its reason:
 #   FORMAL_KNOWN_FAIL.UNIT.TASK := reason
+FORMAL_KNOWN_FAIL.eb_frame.objects := the induction of depth 16 gives no answer in 600 s (its base case passes); without a helper on the object lanes' own registers it may not close
 
 formal_unit = $(basename $(1))
 formal_task = $(patsubst .%,%,$(suffix $(1)))
