@@ -93,6 +93,7 @@ TOP_TESTS += overflow_fill overflow_alternate overflow_ecr_wrap overflow_commit 
 TOP_TESTS += rate_meter
 TOP_TESTS += reset_pulse
 TOP_TESTS += commit_first_bcr
+TOP_TESTS += commit_in_clear
 TOP_TESTS += bunch_learn bunch_renumber bunch_length bunch_setup bunch_taint bunch_table_meet \
   bunch_reset bunch_table_fill bunch_first_orbit
 TOP_TESTS += sets_random sets_limits_commit sets_pattern_commit sets_reset_train sets_realign_train

@@ -247,6 +247,7 @@ package eb_tb_pkg;
   `include "eb_tb_tests_cover.svh"
   `include "eb_tb_tests_reset.svh"
   `include "eb_tb_tests_commit_bcr.svh"
+  `include "eb_tb_tests_clear.svh"
   `include "eb_tb_tests_bunch.svh"
   `include "eb_tb_tests_sets.svh"
   `include "eb_tb_tests_sets_learn.svh"

@@ -1203,6 +1203,7 @@ function automatic eb_test_base create_test(string name, eb_env env);
     "rate_meter": return create_status_test(name, env);
     "reset_pulse": return create_reset_test(name, env);
     "commit_first_bcr": return create_commit_bcr_test(name, env);
+    "commit_in_clear": return create_clear_test(name, env);
     "bunch_learn", "bunch_renumber", "bunch_length", "bunch_setup", "bunch_taint",
         "bunch_table_meet", "bunch_reset", "bunch_table_fill", "bunch_first_orbit":
     return create_bunch_test(name, env);
