@@ -17,6 +17,7 @@ objects: mode prove
 objects: depth 16
 cover: mode cover
 cover: depth 80
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla
