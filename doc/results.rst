@@ -687,6 +687,69 @@ other work, builds not included:
 CI run time
 ~~~~~~~~~~~
 
+A CI machine may have only two cores, and a run that has not ended after 120
+minutes does not land, so the processor time of ``.ci/run`` (user and system)
+must stay under 180 minutes. Every check, simulation build, coverage build,
+formal task and mutant row writes the processor time of its command to a file
+``cpu`` beside its result, the result line ends with it (for example ``PASS
+regs: 7 s, CPU 7.0 s``), and each goal's summary prints the sum for its checks
+and builds.
+
+The figures below come from one run of commit f6579c8 on a clean clone,
+started as ``HOME=EMPTY_DIR CI=true JOBS=4 nice -n 15 /usr/bin/time -v bash
+.ci/run`` on this 8-core machine while other work kept its load between 5 and
+20. Every goal passed. The run took 1 h 37 min 40 s, with 14,825 s of user
+and 1,214 s of system time (16,039 s, or 267 minutes). A loaded machine
+stretches the processor time of each job, so these figures are larger than
+those of a quiet machine, and the goals should be compared with each other
+rather than with the 180 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Goal
+     - Processor time (s)
+     - Largest parts
+   * - ``mutants``
+     - 7,478
+     - 142 rows 6,328 (median 21 s, m77 708 s, m51 347 s), 22 unchanged copies 1,150
+   * - ``test``
+     - 3,206
+     - 192 runs 2,288 (``efficiency_bunch_large`` 396 s), 27 builds 918 (``tb_large`` 400 s)
+   * - ``coverage``
+     - 2,440
+     - 23 builds 1,488 (``tb_small`` 276 s), 103 runs 942, report 10
+   * - ``formal``
+     - 1,702
+     - ``eb_accept_queue.order_no_reuse`` 389 s, ``eb_frame.prove`` 316 s, ``eb_event_out.cover`` 281 s
+   * - ``test-second``
+     - 1,146
+     - 81 runs, the longest 54 s
+   * - ``lint``, ``elab``
+     - 31
+     -
+
+Three changes cut the work and keep every check, test, stated length, proof
+depth and mutant row:
+
+* When ``test`` and ``coverage`` run together, the test goal runs every
+  counted test (the small build and the unit tests, without planted faults and
+  known issues) on the instrumented builds and leaves its coverage database,
+  which the coverage goal then reads. The plain builds of those testbenches and
+  their runs are not made. In the run above they took 367 s (23 builds) and
+  473 s (103 runs). The large build and its tests stay uninstrumented, and
+  ``make test`` or ``make coverage`` alone works as before.
+* The formal cover tasks write no VCD of their traces (``cover: vcd off``),
+  because bitwuzla took longer to give the values of every wire for the VCD
+  than to reach the cover. The witness, testbench and constraints files of
+  each trace are still written. Run alone with ``dv/scripts/cpu_time.sh``
+  around ``sby``, ``eb_event_out.cover`` took 181.0 s instead of 270.5 s and
+  ``eb_readout_front.cover`` 152.9 s instead of 193.7 s.
+* The instrumented register testbench is compiled at ``-O0``, while its plain
+  build keeps ``-O1`` for the 32 mutant rows that run it. Measured in the same
+  way, ``regs_small`` took 98.2 s to build and 18.6 s to run, against 147.2 s
+  and 4.0 s at ``-O1``.
+
 Release 1.3 was measured in the same way as release 1.2 below: ``.ci/run``
 on a clean clone, with an empty ``HOME`` (so an empty compiler cache) and
 nothing else running on this 8-core machine, started as ``HOME=EMPTY_DIR
