@@ -361,6 +361,10 @@ module eb_frame_formal #(
     end
   end
 
+  // The objects task leaves the tower lanes to the prove task, which checks
+  // them without the assumptions on the object columns, because their
+  // induction alone takes minutes.
+`ifndef EB_FORMAL_NO_TOWERS
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
       // IV-03: the bank read at a valid header holds the header's crossing
@@ -385,6 +389,7 @@ module eb_frame_formal #(
       a_bank_owned : assert (!(header && frame_valid && gather_good) || gather_bank != frame_bank);
     end
   end
+`endif
 
 `ifdef EB_FORMAL_OBJECTS
   // Object lanes. eb_cluster holds the objects of crossing n from T0(n) + 101
@@ -398,12 +403,14 @@ module eb_frame_formal #(
   localparam int OBJECT_TAP = `EB_OFF_CLUSTER_IN + `EB_CLUSTER_STAGES - `EB_OFF_RESULT_OUT;
 
   logic [`EB_TAG_W-1:0] tag_101;
+  logic [`EB_TAG_W-1:0] tag_102;
   logic [JET_LANES*COLUMN_W-1:0] object_last_reg;
   logic [JET_LANES*COLUMN_W-1:0] object_record_reg;
   logic [`EB_INDEX_W-1:0] object_record_index_reg;
   logic object_record_valid_reg;
 
   assign tag_101 = tag_taps[OBJECT_TAP*`EB_TAG_W+:`EB_TAG_W];
+  assign tag_102 = tag_taps[(OBJECT_TAP+1)*`EB_TAG_W+:`EB_TAG_W];
 
   function automatic logic column_legal(logic [COLUMN_W-1:0] column);
     logic [3:0] count;
@@ -509,6 +516,49 @@ module eb_frame_formal #(
       a_object_mid :
       assert (!(object_checking_reg && int'(word) == `EB_PAYLOAD_WORDS) ||
           (m_object_data & {JET_LANES{16'h0008}}) == (m_jet_data & {JET_LANES{16'h0008}}));
+    end
+  end
+
+  // Induction helpers on the lanes' own registers. From payload word 1 to 13
+  // the word register and the shift register of each object lane hold the
+  // payload latched at the header, less the words already sent, and its bit 3
+  // travels with the same bit of the jet lane, which is all zero in a frame
+  // that is not valid. The record belongs to the crossing that tag_101
+  // showed in the cycle before, which tag_102 shows now.
+  logic [7:0] object_shift;
+  logic [PAYLOAD_BITS-1:0] object_mid_mask;
+  logic [JET_LANES-1:0] object_lane_ok;
+  logic [JET_LANES-1:0] object_zeros_ok;
+
+  assign object_shift = (word == '0) ? 8'd0 : 8'(WORD_W) * 8'(word - 1'b1);
+  assign object_mid_mask = PAYLOAD_BITS'(8) << object_shift;
+
+  for (genvar lane = 0; lane < JET_LANES; lane++) begin : gen_object_lane_ok
+    wire [PAYLOAD_BITS-1:0] object_design = {
+      u_frame.gen_object_lane[lane].u_lane.word_reg, u_frame.gen_object_lane[lane].u_lane.payload_reg
+    };
+    wire [PAYLOAD_BITS-1:0] jet_design = {
+      u_frame.gen_jet_lane[lane].u_lane.word_reg, u_frame.gen_jet_lane[lane].u_lane.payload_reg
+    };
+    wire [PAYLOAD_BITS-1:0] expected = object_expected_reg[lane*PAYLOAD_BITS+:PAYLOAD_BITS] << object_shift;
+
+    // bits 35:3 and 0 of the latched payload
+    assign object_zeros_ok[lane] =
+        (object_expected_reg[lane*PAYLOAD_BITS+:PAYLOAD_BITS] & PAYLOAD_BITS'(36'hF_FFFF_FFF9)) == '0;
+    assign object_lane_ok[lane] = ((object_design ^ expected) & ~object_mid_mask) == '0 &&
+        ((object_design ^ jet_design) & object_mid_mask) == '0 &&
+        (checking_valid_reg || jet_design == '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (started && rst_n) begin
+      h_object_sof : assert (m_lane_sof == header && (running_reg || !object_checking_reg));
+      h_object_lanes :
+      assert (!object_checking_reg ||
+          (&object_zeros_ok && (header || word == LAST_PHASE || &object_lane_ok)));
+      h_object_record_index :
+      assert (object_record_valid_reg == tag_102[`EB_TAG_VALID] &&
+          (!object_record_valid_reg || object_record_index_reg == tag_102[`EB_TAG_INDEX]));
     end
   end
 
@@ -673,16 +723,18 @@ module eb_frame_formal #(
 
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
-      h_banks : assert (&bank_ok);
       h_checking : assert (!checking_reg || !checking_valid_reg || (gather_valid_reg && sync_reg));
       h_generator :
       assert (gather_valid_reg || (phase_reg == '0 && crossing_reg == '0 && index_reg == '0 &&
           !sync_reg && !empty_reg && !commit_reg && !test_pulse_reg && !oversampled_reg));
       h_framing : assert (!(m_lane_sof || checking_reg) || design_framing);
+`ifndef EB_FORMAL_NO_TOWERS
+      h_banks : assert (&bank_ok);
       h_lane_payload :
       assert (!checking_reg || word == '0 || word == LAST_PHASE ||
           (checking_valid_reg ? ((design_payload ^ shifted_bits) & shifted_mask) == '0 :
           design_payload == '0));
+`endif
     end
   end
 

@@ -53,7 +53,6 @@ FORMAL_NEXT := \
 
 # A check that is a known issue still runs, and gets one line with its reason:
 #   FORMAL_KNOWN_FAIL.UNIT.TASK := reason
-FORMAL_KNOWN_FAIL.eb_frame.objects := the induction of depth 16 gives no answer in 600 s (its base case passes); without a helper on the object lanes' own registers it may not close
 
 formal_unit = $(basename $(1))
 formal_task = $(patsubst .%,%,$(suffix $(1)))
