@@ -1569,6 +1569,18 @@ or ``eb_bunch_learn``, so only the readout harnesses needed the set field, and
 they had it already. Times are wall times of that run, with three checks at a
 time on a loaded machine, and its last check ended after 481 s.
 
+The rows of ``eb_frame`` and ``eb_cluster`` come from later runs of their own
+targets (``make build/formal/eb_frame.objects/result`` and so on) on the RTL
+with the trigger objects (commit d725f03), up to three at a time, and their
+CPU times were within 12 s of the wall times. ``eb_frame.objects`` proves the
+object lanes without a bound. Its helpers hold the word and shift registers
+of every object lane to the payload latched at the header, less the words
+already sent, with bit 3 following the jet lane. It leaves the tower lanes to
+``eb_frame.prove``, whose model has no object lane, because nothing there
+reads one. That check is unchanged and took 262 s of CPU on the commit before
+and 235 s on d725f03 (263 s of wall time in release 1.3). The frame cover now
+writes no VCD of its traces, which took it from 135 s to 71 s of CPU.
+
 .. list-table::
    :header-rows: 1
 
@@ -1616,10 +1628,22 @@ time on a loaded machine, and its last check ended after 481 s.
      - 71 s
    * - ``eb_frame.prove``
      - k-induction, depth 3
-     - 263 s
+     - 230 s
+   * - ``eb_frame.objects``
+     - k-induction, depth 2
+     - 13 s
    * - ``eb_frame.cover``
      - cover, depth 80
-     - 90 s
+     - 68 s
+   * - ``eb_cluster.prove``
+     - k-induction, depth 8
+     - 36 s
+   * - ``eb_cluster.slots``
+     - bounded, depth 10
+     - 98 s
+   * - ``eb_cluster.cover``
+     - cover, depth 12
+     - 9 s
 
 The table holds five draws. The first two had 30 rows each, half in control
 logic. Row m10 of the first draw left the table when its line (the stage-4 sum
