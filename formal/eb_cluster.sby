@@ -22,6 +22,7 @@ slots: mode bmc
 slots: depth 10
 cover: mode cover
 cover: depth 12
+cover: vcd off
 
 [engines]
 prove: smtbmc bitwuzla
