@@ -73,20 +73,23 @@ module eb_readout #(
   // reset history, aligned with tag_0
   wire [`EB_PHASE_W-1:0] now_phase = tag_0[`EB_TAG_PHASE];
   wire [`EB_INDEX_W-1:0] now_index = tag_0[`EB_TAG_INDEX];
-  wire now_last_phase = (now_phase == `EB_PHASES - 1);
   wire epoch_tick = (now_phase == {`EB_PHASE_W{1'b0}}) && (now_index[9:0] == 10'd0);
   wire [`EB_PHASE_W-1:0] result_phase = tag_79[`EB_TAG_PHASE];
 
-  reg [7:0] since_reset_reg;
+  // The index restarts from 0 with the readout and steps on every crossing,
+  // also on the one that the first BCR cuts short and that never shows phase
+  // 14, so up to 255 it is the count of crossings since reset.
+  reg index_far_reg;
   reg [7:0] rows_written_reg;
+  wire [7:0] since_reset = index_far_reg ? 8'hFF : now_index[7:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      since_reset_reg  <= 8'd0;
+      index_far_reg    <= 1'b0;
       rows_written_reg <= 8'd0;
     end else begin
-      if (now_last_phase && (since_reset_reg != 8'hFF)) begin
-        since_reset_reg <= since_reset_reg + 1'b1;
+      if (now_index[7:0] == 8'hFF) begin
+        index_far_reg <= 1'b1;
       end
       if (tag_79[`EB_TAG_VALID] && (result_phase == `EB_PHASES - 1) && !rows_written_reg[7]) begin
         rows_written_reg <= rows_written_reg + 1'b1;
@@ -247,7 +250,7 @@ module eb_readout #(
       .clk             (clk),
       .rst_n           (rst_n),
       .now_index       (now_index),
-      .since_reset     (since_reset_reg),
+      .since_reset     (since_reset),
       .item_valid      (item_valid),
       .item_is_run     (item_is_run),
       .head_event      (head_event),
