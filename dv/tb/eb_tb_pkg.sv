@@ -256,5 +256,6 @@ package eb_tb_pkg;
   `include "eb_tb_tests_os_modes.svh"
   `include "eb_tb_tests_os_review.svh"
   `include "eb_tb_tests_cluster.svh"
+  `include "eb_tb_tests_lost_first.svh"
 
 endpackage
