@@ -56,6 +56,13 @@ pnr_command = tools/run_pnr.sh --name $(1) --top $(2) --netlist $(3) --config $(
 POPPY_ALL_TESTS ?= $(filter %_small,$(foreach test,$(TESTS),$(if $(filter tb_small,$(test.$(test).build)),$(test))))
 POPPY_ALL_FLAGS ?= --two-state=random:$(POPPY_SEED) --two-state-module eb_top
 
+# Each run builds and simulates on one thread, because the runs already fill
+# the job slots. The 88 runs then took 998 s of CPU instead of 1,247 s, run
+# side by side on a loaded machine. poppy batch compiles once only for a
+# testbench without foreign code, and this one imports the model by DPI-C, so
+# it compiled every row again.
+POPPY_ALL_THREADS ?= --build-threads 1 --threads 1
+
 .PHONY: test-second test-second-run
 test-second-run: $(foreach test,$(POPPY_ALL_TESTS),$(BUILD)/poppy/$(test)/result)
 
@@ -65,7 +72,7 @@ $(BUILD)/poppy/%/result: $$(test.$$*.deps) FORCE
 	  $(if $(KNOWN_FAIL.$*),--known-issue $(call shell_quote,$(KNOWN_FAIL.$*))) -- \
 	  $(POPPY) sim --timescale 1ns/1ps $(build.$(test.$*.build).flags) \
 	  $(call file_args,$(build.$(test.$*.build).files)) \
-	  --top $(build.$(test.$*.build).top) --seed $(POPPY_SEED) $(POPPY_ALL_FLAGS) $(test.$*.args)
+	  --top $(build.$(test.$*.build).top) --seed $(POPPY_SEED) $(POPPY_ALL_FLAGS) $(POPPY_ALL_THREADS) $(test.$*.args)
 
 check.test-second.clean := $(BUILD)/poppy
 
