@@ -7,7 +7,15 @@ MUTANT_IDS := $(shell awk -F'\t' '/^m[0-9]/ { print $$1 }' $(MUTANT_TABLE))
 MUTANT_TESTS := $(sort $(shell awk -F'\t' '/^m[0-9]/ { print $$7 }' $(MUTANT_TABLE)))
 MUTANT_OUTCOMES := $(foreach id,$(MUTANT_IDS),$(MUTANT_DIR)/$(id)/outcome)
 MUTANT_BASELINES := $(foreach test,$(MUTANT_TESTS),$(MUTANT_DIR)/baseline/$(test)/outcome)
-MUTANT_ENV := MUTANT_DIR=$(MUTANT_DIR) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT)
+
+# The copies compile the top-level testbench at -O0 as well, unlike the test
+# goal. A row there recompiles nearly the whole small build and its test stops
+# within seconds. Rows m115, m116 and m141 took 149 s, 158 s and 48 s against
+# 258 s, 229 s and 79 s at -O1, and the longest unchanged copy
+# (sets_random_small) ran 24 s instead of 4 s.
+MUTANT_QUICK_TOPS = $(SIM_QUICK_TOPS) tb
+
+MUTANT_ENV = MUTANT_DIR=$(MUTANT_DIR) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) MUTANT_QUICK_TOPS='$(MUTANT_QUICK_TOPS)'
 
 $(MUTANT_OUTCOMES): $(MUTANT_DIR)/%/outcome: FORCE
 	@$(MUTANT_ENV) dv/scripts/cpu_time.sh $(MUTANT_DIR)/$*/cpu dv/mutants/run.sh mutant $*

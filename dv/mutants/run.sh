@@ -11,6 +11,7 @@ scopes=${MUTANT_SCOPES:-dv/mutants/scopes.tsv}
 out=${MUTANT_DIR:-build/mutants}
 timeout_seconds=${MUTANT_TIMEOUT:-180}
 build_jobs=${MUTANT_SIM_BUILD_JOBS:-1}
+quick_tops=${MUTANT_QUICK_TOPS:-}
 eqy_timeout=${MUTANT_EQY_TIMEOUT:-300}
 eqy_jobs=${MUTANT_EQY_JOBS:-4}
 proof_timeout=${MUTANT_PROOF_TIMEOUT:-900}
@@ -46,9 +47,11 @@ prepare_tree() {
 run_test() {
   local dir=$1
   local test=$2
+  local quick=()
+  [ -n "$quick_tops" ] && quick=(SIM_QUICK_TOPS="$quick_tops")
   env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
     make -C "$dir" --no-print-directory BUILD=build SIM_TIMEOUT="$timeout_seconds" \
-    SIM_BUILD_JOBS="$build_jobs" "build/test/$test/result" > "$dir/make.log" 2>&1
+    SIM_BUILD_JOBS="$build_jobs" "${quick[@]}" "build/test/$test/result" > "$dir/make.log" 2>&1
 }
 
 # first line of a failed run that says why
