@@ -268,6 +268,21 @@ Test cases
        counts the frames before and from the commit boundary with their commit
        and empty flags
      - FN-RG-02, FN-TM-01, FN-TM-02
+   * - ``commit_in_clear``
+     - a ``COMMIT`` write in the first cycle after reset and at four points of
+       the bunch-pattern clear, each after its own reset: the handshake lands
+       in its planned cycle, ``COMMIT`` reads pending during the clear, and the
+       commit takes effect at the first boundary after the clear (commit flag
+       of the frame headers, the new orbit length, seed threshold and readout
+       window at the ports)
+     - FN-RG-02, FN-RS-01
+   * - ``lost_first``
+     - after every reset, accepts whose oldest rows are crossings -1, 0 and 1,
+       with no first BCR, a first BCR in phase 14, one that cuts its crossing
+       short and one in phase 0, and readout windows committed at the BCR
+       boundary. Only the window that reaches before crossing 0 carries the
+       data-lost flag
+     - FN-RO-04, FN-RS-01
    * - ``bcr``
      - BCR in the wrong phase and at the wrong crossing
      - FN-TM-01
