@@ -1362,6 +1362,49 @@ BC fell from 6.9 ps to 3.7 ps. That path is the payload shift of tower lane 1
 (``payload_reg[27]`` to ``payload_reg[43]``) in ``eb_frame_lane``, which the
 object lanes did not change. We did not look further into why it moved.
 
+Two more units changed after those runs. ``eb_readout`` now takes the number
+of crossings since reset from the crossing index (the window of crossing 0 was
+sent as data lost after a first BCR that cut its crossing short), and
+``eb_regs`` reads version 1.4. We laid them out again with one ``make
+PNR_RUNS="eb_readout eb_regs" pnr`` on commit f5c230a, which also ran the reset
+run of the small build whole again. Every check of that goal passed (7 of 7).
+The rows below are printed by ``syn/layout_table.py`` from its results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (registers)
+     - Cell area um²
+     - WC setup / hold ps
+     - BC setup / hold ps
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Reset
+   * - ``eb_readout``
+     - 39,267 (13,351)
+     - 8,641
+     - 14.9 / 34.8
+     - 608.5 / 5.5
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_regs``
+     - 9,146 (2,884)
+     - 1,550
+     - 253.6 / 43.8
+     - 392.4 / 9.0
+     - 0
+     - 0
+     - pass
+     - pass
+
+The setup slack of ``eb_readout`` at WC fell from 116.1 ps in release 1.3 to
+14.9 ps. The change removed one 8-bit counter and added a flag and a
+multiplexer. We did not look into the path that now sets the figure.
+
 Hold at the fast corner after the detailed route
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2343,9 +2386,10 @@ Known issues
        ``eb_decide`` alone met its estimate with 4.5 ps on the path from the
        tag through the threshold compares to the candidate register. With the
        trigger objects, synthesis met the large build with 0.9 ps on the set
-       compare of the filter, and the layout of ``eb_frame`` met hold at BC
-       with 3.7 ps on a tower lane. An RTL change in any of these units can
-       tip them.
+       compare of the filter, the layout of ``eb_frame`` met hold at BC
+       with 3.7 ps on a tower lane, and after the change of its count since
+       reset ``eb_readout`` met setup at WC with 14.9 ps. An RTL change in any
+       of these units can tip them.
    * - CI run time
      - The quiet ``.ci/run`` of release 1.3 took 2,103 s (35 min 3 s) on an
        8-core machine, past the half hour that the requirements aim at. The
