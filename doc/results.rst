@@ -750,6 +750,57 @@ depth and mutant row:
   way, ``regs_small`` took 98.2 s to build and 18.6 s to run, against 147.2 s
   and 4.0 s at ``-O1``.
 
+With the trigger objects a quiet run was estimated at about 175 minutes of
+processor time, against 164 for release 1.3, even with the cuts above. The
+30 mutant rows of the seventh draw alone take about 937 s. Three more
+changes cut waste. Each was measured on the affected checks alone, before
+and after side by side, on this machine under a load of 4 to 15, so the
+figures compare with each other and not with the table above.
+
+* The mutant copies compile the top-level testbench at ``-O0``, as they
+  already did the quick unit testbenches. A row against the small build
+  recompiles nearly the whole testbench, and its test stops within seconds.
+  From an empty compiler cache, rows m115, m116 and m141 took 149 s, 158 s
+  and 48 s instead of 258 s, 229 s and 79 s, and the first unchanged copy of
+  the small build took 185 s instead of 265 s. Every outcome stayed the same.
+  The longest unchanged copy, ``sets_random_small``, now runs for 24 s
+  instead of 4 s, well inside the 180 s limit of a row. The nine rows and four
+  copies on the small build took about 1,500 s in the run above, so we expect
+  about 500 s less there.
+* Every run of ``test-second`` builds and simulates on one thread, because
+  the runs already fill the job slots. The 88 runs took 998 s instead of
+  1,247 s, all passing with the same output, and the goal ended after 564 s
+  instead of 502 s at two job slots. The simulator's batch mode compiles once
+  for many runs only when the testbench holds no foreign code. Our testbench
+  imports the model through DPI-C, so batch mode compiled every row again
+  and saves nothing.
+* The cover task of ``eb_cluster`` writes no VCD, as the other covers do,
+  which took it from 9.5 to 10.7 s down to 6.4 to 6.8 s.
+
+Three other candidates were measured and left as they are. The 25 rows
+against the ``cluster`` unit test already compile at ``-O0``. A row whose
+change adds or removes a signal changes the class declarations that every
+generated file includes through the precompiled header, so 18 of 21
+compiles miss the cache and the row takes 41 to 45 s. The other rows miss one
+or two files and take 12 to 17 s, of which the test is about 4 s. Keeping
+``eb_cluster`` out of the inlined top (``-fno-inline``) or building it as a
+hierarchical block did not help, because m150 then took 47 s and 71 s
+against 45 s. The compiler cache is already shared where the flags match.
+Of the mutant tests, only ``frame_large`` has the same build flags in the
+test goal (the others run instrumented there), and in the run above its test
+build took 6.8 s from the cache that the mutant copy had filled. Finally,
+the default engines were the fastest. For ``eb_cluster.prove`` bitwuzla took
+47 s, boolector 119 s and yices 141 s, and abc pdr gave no answer within
+20 minutes. For ``eb_cluster.slots`` abc bmc3 took 99 s, bitwuzla 195 s,
+yices 233 s and boolector 558 s. For ``eb_accept_queue.order_no_reuse``
+bitwuzla took 439 s, yices and boolector gave no answer within 20 minutes,
+and abc pdr, run beside bitwuzla, had none when bitwuzla closed the
+induction after 530 s.
+
+The savings above come to about 750 s on the loaded machine. With the loaded
+figures scaled to a quiet one, we expect a quiet run of this release at 164
+to 168 minutes of processor time, until the timed run confirms it.
+
 Release 1.3 was measured in the same way as release 1.2 below: ``.ci/run``
 on a clean clone, with an empty ``HOME`` (so an empty compiler cache) and
 nothing else running on this 8-core machine, started as ``HOME=EMPTY_DIR
