@@ -6,10 +6,12 @@ identifies, calibrates and frames the samples of 240 channels (60 in the small
 build) at a fixed latency, and a triggered raw-sample readout ships a window of
 samples and results for every Level-1 accept.
 
-Release 1.3, which adds an 80 MHz oversampled input mode with sub-crossing
-timing to release 1.2 (coefficient sets switched by bunch-train position) and
-release 1.1 (per-bunch-position pedestal correction). The ID register reads
-version 1.3 (major 1, minor 3), and the `registers` test checks it.
+Release 1.4, which adds local-maximum cluster seeding over the jet elements,
+with trigger objects on a new output port (`m_object_data`), to release 1.3
+(an 80 MHz oversampled input mode with sub-crossing timing), release 1.2
+(coefficient sets switched by bunch-train position) and release 1.1
+(per-bunch-position pedestal correction). The ID register reads version 1.4
+(major 1, minor 4), and the `registers` test checks it.
 
 ```
  s_lane_data (16 lanes x 16 bit)
@@ -28,9 +30,11 @@ version 1.3 (major 1, minor 3), and the `registers` test checks it.
  |  (y[n] and the candidate come over the pair link)          |
  +---+-----------------------------+-------------------------+
      | sample words (offset 24)    | result words, tower ET (offset 79)
-     |                             +------> eb_sum -> eb_frame -> m_tower_data
-     v                             |                          -> m_jet_data
- eb_readout <----------------------+                          -> m_lane_sof
+     |                             +------> eb_sum -+----------> eb_frame -> m_tower_data
+     |                             |                |              ^      -> m_jet_data
+     |                             |                +-> eb_cluster +      -> m_object_data
+     v                             |                                      -> m_lane_sof
+ eb_readout <----------------------+
   pipeline memory, accept queue, copy engine,
   derandomizer, zero suppression -> m_axis_* (64 bit), busy
 
@@ -54,6 +58,11 @@ version 1.3 (major 1, minor 3), and the `registers` test checks it.
 - Pedestal subtraction with a tracker on empty crossings, five-tap filter with a
   split multiply, peak finder, saturation identification with veto, a
   programmable decision table and final veto, calibration to 10-bit ET.
+- Cluster seeding over the jet elements: every local maximum above
+  SEED_THRESHOLD (strictly above its lower-numbered neighbours, at least its
+  higher-numbered ones) becomes a trigger object with its row, the 3x3 cluster
+  ET and a saturation bit, sent on one object lane per jet column (up to eight
+  objects a column, in row order) in the same frames as the other lanes.
 - 2x2 jet elements and a 24-bit crossing total, 15-word frames with CRC-16,
   header of crossing n exactly 105 cycles after its channel-0 input word.
 - Readout of 1 to 7 samples plus the result word per channel, 16-deep accept
