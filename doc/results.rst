@@ -972,6 +972,19 @@ path is the three-row sum of stage 2, from ``element_reg[432]`` to
 spends spare time on area. Against release 1.3 the large build has 27,133 cells
 and 6,341 registers more, and the small one 19,341 and 1,553.
 
+The table gives the run on the release 1.4 RTL (commit f5c230a, after the
+change of the readout's count since reset and the version), one ``make
+SYNTH_THREADS=4 synth`` that met the large build with 1.5 ps and the small one
+with 0.1 ps, in 830 s and 198 s. In both builds the worst path now runs from a
+product register of the split multiply of the filter to the next add
+(``u_multiply.product_reg[1]`` to ``sum234_reg[25]`` in slice 14 of the large
+build, ``product_reg[0]`` to ``corrected01_reg[25]`` in slice 0 of the small
+one). Neither is in ``eb_cluster``, on the object lanes or in the readout. The
+earlier run on commit 3efaa4e, described above, met the large build with
+0.9 ps and the small one with 11.0 ps, on other paths, although the RTL of
+the slices did not change between the two runs. We did not look into why the
+small build moved by 10.9 ps.
+
 On the release 1.3 RTL (commit d61a2f0) one ``make SYNTH_THREADS=3 synth`` met
 the large build with 9.3 ps and the small one with 3.4 ps, in 936 s and 215 s,
 with 1,181,653 cells (309,921 registers) and 778,925 um² in the large build and
@@ -1000,17 +1013,17 @@ where another run is named.
      - Macros
      - Setup slack at 1,667 ps
    * - large
-     - 1,208,786 (316,262)
-     - 782,643 um²
+     - 1,228,186 (316,255)
+     - 783,656 um²
      - 162 fakeram7_2048x39, 8 fakeram7_256x256, 1 fakeram7_256x32,
        176 fakeregfile_128x64
-     - 0.9 ps (met), estimate of the layout by synthesis
+     - 1.5 ps (met), estimate of the layout by synthesis
    * - small
-     - 358,347 (93,088)
-     - 207,970 um²
+     - 344,521 (93,079)
+     - 207,215 um²
      - 42 fakeram7_2048x39, 2 fakeram7_256x256, 1 fakeram7_256x32,
        44 fakeregfile_128x64
-     - 11.0 ps (met), same estimate
+     - 0.1 ps (met), same estimate
    * - ``eb_cluster`` alone
      - 20,783 (5,489)
      - 2,990 um²
@@ -2436,8 +2449,8 @@ Known issues
        3.4 ps, both on the accumulator of ``eb_bunch_learn``, and
        ``eb_decide`` alone met its estimate with 4.5 ps on the path from the
        tag through the threshold compares to the candidate register. With the
-       trigger objects, synthesis met the large build with 0.9 ps on the set
-       compare of the filter, the layout of ``eb_frame`` met hold at BC
+       trigger objects, synthesis met the large build with 1.5 ps and the small
+       one with 0.1 ps, both on the filter products, the layout of ``eb_frame`` met hold at BC
        with 3.7 ps on a tower lane, and after the change of its count since
        reset ``eb_readout`` met setup at WC with 14.9 ps. An RTL change in any
        of these units can tip them.
