@@ -19,8 +19,10 @@ Summary
 
 The figures below come from Verilator 5.052 runs with seed 1, started through
 the make rules of the test list, in one ``.ci/run`` on a clean clone of the
-release 1.3 code (commit 0dd72eb) with an empty HOME. The figures that release
-1.2 already measured came out the same.
+release 1.4 code (commit 3cc9efc) with an empty HOME. The latency,
+throughput and efficiency figures of that run are those of the run of release
+1.3 (commit 0dd72eb), figure for figure. The other figures of this document
+were not compared between the two runs.
 
 .. list-table::
    :header-rows: 1
@@ -2454,6 +2456,20 @@ Known issues
        with 3.7 ps on a tower lane, and after the change of its count since
        reset ``eb_readout`` met setup at WC with 14.9 ps. An RTL change in any
        of these units can tip them.
+   * - CI processor time
+     - The quiet ``.ci/run`` of release 1.4 (commit 3cc9efc, clean clone, empty
+       ``HOME``, nothing else running, timed with ``time``) took 34 min 28 s on
+       8 cores with 240 min 27 s of user and 20 min 45 s of system time, 261
+       minutes of processor time against the 180 minutes that keep a two-core
+       machine inside the 120 minutes of a CI run. On two cores it would take
+       about 130 minutes and not land. The mutant goal took 8,766 s of it
+       (7,584 s in the 171 rows, 1,181 s in the unchanged copies), the test
+       goal 4,200 s (1,504 s in builds), formal 1,618 s and the second
+       simulator 1,008 s. Two rounds of cuts were made in this release (see
+       Verification runs, CI run time) and no third. The largest remaining
+       item is the rebuild of a testbench for every mutant row. In that run
+       row m173 did not build because the disk had filled (the mutant copies
+       took 36 GB), and it was killed when run again alone.
    * - CI run time
      - The quiet ``.ci/run`` of release 1.3 took 2,103 s (35 min 3 s) on an
        8-core machine, past the half hour that the requirements aim at. The
