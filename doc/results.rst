@@ -2456,6 +2456,22 @@ Known issues
        with 3.7 ps on a tower lane, and after the change of its count since
        reset ``eb_readout`` met setup at WC with 14.9 ps. An RTL change in any
        of these units can tip them.
+   * - Limits of the trigger-object checks
+     - Both proofs of ``eb_cluster`` limit the element values to 0 to 15 and
+       4095 and the threshold to 0 to 14 and 4095, and the proof that every
+       seed sits in the slot of its rank with its row, saturation and cluster
+       ET is bounded at depth 10 (the unbounded one holds one threshold). The
+       unit and top-level tests take the full range. The top-level commit test
+       raises the seed threshold only (from lower to higher), and
+       ``cluster_reset`` checks one event, because the accepts before each
+       reset are cut off with their events.
+   * - Busy after a first BCR that cuts a crossing short
+     - ``busy`` stays high after reset until 128 crossings are written, and
+       the readout counts a crossing when its result words of phase 14 are
+       written. The crossing that the first BCR cuts short has no phase 14,
+       so busy falls one crossing later than a count of crossings by index
+       would give. The interface does not say which count applies, and the
+       model only checks that busy is high up to crossing 128.
    * - CI processor time
      - The quiet ``.ci/run`` of release 1.4 (commit 3cc9efc, clean clone, empty
        ``HOME``, nothing else running, timed with ``time``) took 34 min 28 s on
