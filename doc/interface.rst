@@ -1496,7 +1496,7 @@ An accept (``l1a_strobe`` or an internal test-pulse accept) refers to the
 crossing ``a`` in which it arrives. It is stamped with its event number, ECR
 count, crossing number, index and the active readout settings: window ``W``
 (1 to 7), pre-samples ``P`` (0 to ``W-1``), readout latency ``L`` (16 to 80
-crossings) and zero suppression on or off. These are the values in force after the
+crossings), zero suppression on or off and compression on or off. These are the values in force after the
 clamping rules of READOUT_CONFIG, and they are the values the event header
 carries. The central crossing is the crossing of index ``index(a) - L``. The samples read are those of crossings
 ``central - P`` to ``central - P + W - 1`` and the result word is that of the
@@ -1624,7 +1624,7 @@ halfwords.
    * - 63:56
      - 0xEB
    * - 55:48
-     - format version, 0x03
+     - format version, 0x04
    * - 47:40
      - ECR count
    * - 39:16
@@ -1648,7 +1648,7 @@ halfwords.
    * - 49
      - zero suppression on
    * - 48
-     - zero
+     - compression on
    * - 47:40
      - readout latency ``L``
    * - 39:32
@@ -1685,7 +1685,8 @@ halfwords.
 The set of the central crossing is kept beside the pipeline memory, written
 with the sample words of that crossing, so it is as intact as the rows of the
 window, and the mode is kept with it. Format version 0x01 had zero in bits
-29:28, and version 0x02 had zero in bit 30.
+29:28, version 0x02 had zero in bit 30, and version 0x03 had zero in header
+bit 48 and trailer bits 23:16 and never compressed its records.
 
 The records follow in global channel order. A record is the ``W`` sample words of
 crossings ``central - P`` onward, oldest first, then the result word of the
@@ -1706,7 +1707,7 @@ above-threshold bit set.
    * - 47:24
      - event number
    * - 23:16
-     - zero
+     - number of records (compressed events, zero otherwise)
    * - 15:0
      - beat count of the whole event, header and trailer included
 
@@ -1715,6 +1716,117 @@ Its header beat 1 carries ``W``, ``P``, ``L`` and zero suppression as stamped.
 A zero-suppressed event in which no channel passes is also 3 beats, but it is
 not empty: it carries flag 4 and not flag 5, and its header beat 1 carries the
 central index.
+
+Compressed events
+~~~~~~~~~~~~~~~~~
+
+Compression is a readout setting (``READOUT_CONFIG`` bit 17, off after reset).
+Like the other readout settings it is a shadow value that takes effect at the
+orbit boundary, it is stamped on every accept together with ``W``, ``P``, ``L``
+and zero suppression, and it is part of the stamped settings that an overflow
+run shares. A commit therefore never changes the form of an event that was
+already accepted. Header bit 48 carries the stamped value on every event,
+empty ones included.
+
+A compressed event has the same header and trailer beats as an uncompressed
+one, and the same records are chosen, with the same zero-suppression rule. Only
+the record beats differ. Each record is coded on its own into a bit string,
+and the strings of the event's records follow the header as one bit stream in
+global channel order, most significant bit first from bit 63 of the first
+record beat, with no alignment between records. The last record beat is padded
+with zero bits. Trailer bits 23:16 give the number of records, because with
+zero suppression on the padding could otherwise be read as the start of
+another record. An event without records (empty, or zero-suppressed with no
+channel passing) is 3 beats in both forms, with a record count of zero.
+
+Record code
+^^^^^^^^^^^
+
+Call the raw codes (bits 13:0) of the ``W`` sample words of a record ``x[0]``
+to ``x[W-1]``, oldest first. The fields of a record, in the order sent and each
+most significant bit first, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Content
+   * - channel
+     - 8
+     - global channel number, present only with zero suppression on
+   * - option
+     - 4
+     - 0 to 13: Rice code with parameter ``k`` equal to the option. 15: verbatim. 14 is never sent.
+   * - verbatim body
+     - ``16(W+1)``
+     - option 15 only: the ``W`` sample words, oldest first, then the result word
+   * - flag bit
+     - 1
+     - Rice options: set when any sample word has bit 15 (above threshold) or bit 14 (mask) set
+   * - flag bits
+     - ``2W``
+     - Rice options with the flag bit set: bits 15:14 of every sample word, oldest first
+   * - first sample
+     - 14
+     - Rice options: ``x[0]``
+   * - differences
+     - variable
+     - Rice options: one code for each ``i`` from 1 to ``W-1``
+   * - result bit
+     - 1
+     - Rice options: set when the result word is not zero
+   * - result word
+     - 16
+     - Rice options with the result bit set: the result word
+
+The difference ``d = x[i] - x[i-1]`` (-16383 to 16383) is mapped to ``m = 2d``
+when ``d >= 0`` and to ``m = -2d - 1`` otherwise (0 to 32766). Its code with
+parameter ``k`` is ``q = m >> k`` zero bits, a one bit, then the ``k`` low bits
+of ``m`` (none when ``k`` is 0).
+
+The length of a record with option ``k`` (0 to 13) is
+
+``8z + 4 + 1 + 2Wf + 14 + sum over i of (q[i] + 1 + k) + 1 + 16r``
+
+and with option 15 it is ``8z + 4 + 16(W+1)``, where ``z`` is 1 with zero
+suppression on, ``f`` the flag bit and ``r`` the result bit. The block sends
+every record with the option that gives the shortest length, and with the
+lowest option number when several give it. A compressed record is therefore
+at most 4 bits longer than its uncompressed form, 140 bits at the most (``W``
+of 7 with zero suppression on), and with zero suppression on at least 4 bits
+shorter, because the channel number takes 8 bits instead of 16. With ``W`` of
+1 there are no differences, so every Rice option has the same length and option
+0 is sent, unless the verbatim form is shorter, which happens when both the
+flag bit and the result bit are set.
+
+As an example take ``W`` = 5 with zero suppression on, channel 37, sample
+words 40, 42, 41, 41 and 45 with bits 15:14 clear, and a result word of zero.
+The differences 2, -1, 0 and 4 map to 4, 1, 0 and 8. Options 0 to 3 give 45,
+42, 43 and 45 bits, the larger options more, and verbatim 108, so option 1 is
+sent in 42 bits:
+
+.. code-block:: text
+
+   00100101  0001  0  00000000101000  0010 11 10 000010  0
+   channel   k=1   f  x[0] = 40       m = 4, 1, 0, 8      r
+
+As the only record of its event it fills the top of its record beat, which
+reads 0x25100505C1000000.
+
+A reader decodes the records one by one from the header's ``W`` and
+zero-suppression bit, and stops after the number of records in the trailer.
+
+Compressed event time
+^^^^^^^^^^^^^^^^^^^^^
+
+The output stage makes one record per cycle in both forms, so an event takes
+the larger of one cycle per record and one cycle per beat at the rate the port
+accepts, plus a few cycles of pipeline per event. Compression shortens the beats
+but never the cycles per record, so it gains no time below ``W`` = 3. For
+example an event of 240 records with ``W`` = 1 takes about 250 cycles in
+either form. No throughput target is set for compressed events, and the
+readout throughput target applies to both forms at ``W`` = 5.
 
 Stream and busy
 ~~~~~~~~~~~~~~~
@@ -1887,7 +1999,8 @@ once.
    * - 0x0050
      - READOUT_CONFIG
      - RW shadow
-     - 2:0 window (5), 6:4 pre (2), 14:8 latency (40), 16 zero suppression (0)
+     - 2:0 window (5), 6:4 pre (2), 14:8 latency (40), 16 zero suppression (0),
+       17 compression (0)
    * - 0x0054
      - BUSY_CONFIG
      - RW shadow

@@ -247,6 +247,19 @@
 `define EB_EVFLAG_EMPTY 5
 `define EB_HEADER1_SET 29:28
 `define EB_HEADER1_MODE 30
+`define EB_HEADER1_COMPRESS 48
+`define EB_TRAILER_RECORDS 23:16
+
+// Readout compression
+`define EB_COMP_WORDS 8
+`define EB_COMP_WORDS_W 128
+`define EB_COMP_OPTION_W 4
+`define EB_COMP_K_MAX 13
+`define EB_COMP_VERBATIM 4'd15
+`define EB_COMP_CHANNEL_W 8
+`define EB_COMP_FIRST_W 14
+`define EB_COMP_CODE_W 140
+`define EB_COMP_LENGTH_W 8
 
 // AXI responses
 `define EB_RESP_OKAY 2'b00
