@@ -244,8 +244,8 @@ In the first cycle after reset, ``u + 2``, the block samples strobes and may
 take an AXI4-Lite address. A read in that cycle returns reset values. An accept
 in that cycle yields an event with the data-lost flag, because the pipeline
 memory holds no written rows yet. ``busy`` stays high after reset until 128
-crossings of the pipeline memory have been written, then follows the rules of
-the readout section.
+crossings have been written into the pipeline memory, then follows the rules of
+the readout section (see Readout, Stream and busy, for the exact cycle).
 
 After reset the bunch-pattern RAM is cleared (both banks, 256 port cycles).
 Until the clear ends every crossing reads as filled (empty bit zero) and
@@ -1722,10 +1722,30 @@ Stream and busy
 The stream follows AXI4-Stream: once ``m_axis_tvalid`` is high, data, last and
 valid hold until ``m_axis_tready`` is high. ``busy`` is high when any holds:
 
-* reset, or fewer than 128 crossings written since reset,
+* reset, or fewer than 128 crossings counted since reset (see below),
 * the derandomizer holds or has reserved at least ``BUSY_CONFIG.level`` beats,
 * the accept queue holds at least ``BUSY_CONFIG.queue`` entries,
 * the run FIFO holds at least one run.
+
+The crossing of index ``n`` counts once the result word of its channel 14 has
+been written into the pipeline memory, in cycle ``T0(n) + 93``. Every crossing
+since reset counts, crossing 0 included, except the one that the first BCR
+after reset cuts short, because that crossing never reaches phase 14. A first
+BCR in phase 14 cuts nothing short. When no other condition holds, ``busy``
+falls in cycle ``T0(n) + 95`` of the 128th counted crossing ``n``, exactly, and
+is high in every cycle before it from the first cycle after reset on. When no
+crossing of index 0 to 127 was cut short, that is the crossing of index 127.
+When the first BCR cut one of them short, it is the crossing of index 128.
+
+For example, take a reset whose first cycle after reset is cycle 1000, so that
+``T0(n) = 1000 + 15n`` until the first BCR. With no BCR, or with the first BCR
+in phase 14 of any crossing, the 128th counted crossing has index 127 and
+``T0(127) = 2905``, so ``busy`` is high up to cycle 2999 and low from cycle
+3000. With the first BCR in phase 6 of the crossing of index 20 (cycle 1306),
+that crossing lasts 7 cycles and does not count, and index 21, now crossing
+number 0, starts in cycle 1307. The 128th counted crossing then has index 128,
+with ``T0(128) = 1307 + 15 * 107 = 2912``, so ``busy`` is high up to cycle 3006
+and low from cycle 3007.
 
 The derandomizer fill is counted in its own words, 8 beats a word in the small
 build and 16 in the large, not in beats still to leave the port. When the copy
@@ -1738,8 +1758,8 @@ their beats still wait for the port. For example, an event with window 5 in the
 small build counts 96 beats when taken, 48 once its first group is loaded and
 0 once its second is, while most of its 93 beats are still to be sent.
 
-``busy`` follows a change of these conditions within 8 cycles. A committed
-BUSY_CONFIG applies from ``T0(B)`` of the commit crossing ``B``.
+``busy`` follows a change of the other three conditions within 8 cycles. A
+committed BUSY_CONFIG applies from ``T0(B)`` of the commit crossing ``B``.
 
 ``busy`` is advisory. Accepts that arrive while it is high are handled like any
 other.
