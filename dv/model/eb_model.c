@@ -63,6 +63,11 @@
 #define NO_BCR (INT64_MAX / 4)
 #define PASS_EITHER 2
 
+/* Busy after reset */
+#define PIPELINE_CROSSINGS 128
+#define BUSY_FALL 95    /* from T0 of the 128th counted crossing */
+#define BUSY_FALL_UNKNOWN INT64_MAX
+
 /* Oversampled mode: time word fields */
 #define INPUT_MODE_FIELDS 0x00000001u
 #define TIME_LIMIT 8
@@ -360,6 +365,11 @@ struct eb_model {
      * slots of that crossing that had their nominal cycle by then */
     int64_t first_bcr_seq;
     int first_bcr_slots;
+
+    /* index of the 128th crossing counted since reset and the edge on which busy falls after
+     * it, known from T0(128) on */
+    int64_t busy_crossing;
+    int64_t busy_fall;
 
     /* train position of the crossing started last, settled flag, pattern written since the
      * previous commit */
@@ -710,6 +720,8 @@ static void reset_state(eb_model *m) {
     m->renumber_next = 0;
     m->first_bcr_seq = NO_BCR;
     m->first_bcr_slots = PHASES;
+    m->busy_crossing = -1;
+    m->busy_fall = BUSY_FALL_UNKNOWN;
     m->position = 0;
     m->settled = 0;
     m->pattern_written = 0;
@@ -1262,6 +1274,17 @@ static void crossing_sets(eb_model *m, crossing_t *r, const config_t *c) {
     m->position = r->position;
 }
 
+/* The crossing that the first BCR cuts short never writes the result word of channel 14, so
+ * it does not count toward the crossings that hold busy after reset. A first BCR in phase 14
+ * cuts nothing short. */
+static void busy_after_reset(eb_model *m) {
+    int64_t n = PIPELINE_CROSSINGS - 1;
+    if (m->first_bcr_seq <= n && m->first_bcr_slots < PHASES) n++;
+    const crossing_t *r = record_if(m, n);
+    m->busy_crossing = n;
+    m->busy_fall = r->t0 + BUSY_FALL;
+}
+
 static void start_crossing(eb_model *m) {
     crossing_t *r = record(m, m->seq);
     memset(r, 0, sizeof *r);
@@ -1502,6 +1525,7 @@ void eb_model_cycle(eb_model *m, int rst_n, int strobes, const uint32_t *lanes) 
     t->pattern_wait = m->phase >= 8 && m->crossing + 1 == orbit_length(config_at(m, m->seq));
 
     if (new_crossing) start_crossing(m);
+    if (new_crossing && m->seq == PIPELINE_CROSSINGS) busy_after_reset(m);
 
     /* strobes: ECR first, then the external accept, then internal ones */
     if (strobes & EB_STROBE_ECR) {
@@ -1570,7 +1594,15 @@ int eb_model_tp_fire(eb_model *m) {
 int eb_model_busy_required(eb_model *m) {
     if (!m->started) return 0;
     if (m->in_reset) return 1;
-    return m->seq < 128;
+    return m->cycle < m->busy_fall;
+}
+
+int64_t eb_model_busy_fall(eb_model *m) {
+    return m->in_reset || m->busy_fall == BUSY_FALL_UNKNOWN ? -1 : m->busy_fall;
+}
+
+int64_t eb_model_busy_crossing(eb_model *m) {
+    return m->in_reset ? -1 : m->busy_crossing;
 }
 
 /* Every accept has left as an event (or was lost before a later one) and nothing moved lately */
@@ -1578,6 +1610,19 @@ static int readout_settled(const eb_model *m, int64_t since) {
     if (m->accept_head != m->accept_count || m->beat_count != 0) return 0;
     if (m->readout_change >= since - 8) return 0;
     return m->accept_count == 0 || m->accepts[m->accept_count - 1].cycle < since - 8;
+}
+
+/* Low is checked on the edge of the fall only, once the readout has been empty for the lag
+ * of its own conditions and neither this crossing's BUSY_CONFIG nor the one before it holds
+ * busy with a level or queue setting of 0. */
+int eb_model_busy(eb_model *m) {
+    if (eb_model_busy_required(m)) return 1;
+    if (!m->started || m->cycle != m->busy_fall || !readout_settled(m, m->cycle)) return -1;
+    for (int64_t n = m->seq - 1; n <= m->seq; n++) {
+        uint32_t config = config_at(m, n)->global[G_BUSY];
+        if ((config & 0xFFFF) == 0 || ((config >> 16) & 0x1F) == 0) return -1;
+    }
+    return 0;
 }
 
 static void sticky_summaries(const eb_model *m, int64_t *change, int *any_lane, int *any_channel) {
@@ -3532,7 +3577,6 @@ int eb_model_object_slot(eb_model *m, int64_t seq, int column, int slot) {
 #define SPY_REACH_LATE 15
 #define SPY_FREEZE_LATE 15
 #define BUSY_LAG 8
-#define BUSY_SETTLE_SEQ 135
 #define BUSY_UNSAMPLED (-2)
 #define BUSY_CONFIGS 16    /* the last rows of the first 128 crossings are written by then */
 
@@ -3687,8 +3731,7 @@ struct status_state {
     int64_t *event_beats;
     int event_beat_count;
     int event_beat_capacity;
-    int64_t t0_first_rows;
-    int64_t t0_settled;
+    int64_t busy_fall;    /* the reset rule holds busy high before this edge */
     uint32_t busy_config;              /* active now */
     uint32_t busy_configs[BUSY_CONFIGS]; /* each one active from its commit on */
     int64_t busy_changes[BUSY_CONFIGS];
@@ -3821,15 +3864,13 @@ static void busy_bounds(eb_model *m, busy_bounds_t *b) {
     b->runs_upper = runs_before(st, arrived) - runs_before(st, st->sweep.item_started);
 }
 
-static void busy_conditions(eb_model *m, int64_t t, uint32_t config, const busy_bounds_t *b,
-                            int *certain, int *possible) {
-    struct status_state *st = m->status;
+/* level, queue and run FIFO rules */
+static void busy_conditions(uint32_t config, const busy_bounds_t *b, int *certain,
+                            int *possible) {
     int64_t level = config & 0xFFFF;
     int queue = (int)((config >> 16) & 0x1F);
-    *certain = t < st->t0_first_rows || b->fill_lower >= level || b->queue_lower >= queue ||
-               b->runs_lower > 0;
-    *possible = t < st->t0_settled || b->fill_upper >= level || b->queue_upper >= queue ||
-                b->runs_upper > 0;
+    *certain = b->fill_lower >= level || b->queue_lower >= queue || b->runs_lower > 0;
+    *possible = b->fill_upper >= level || b->queue_upper >= queue || b->runs_upper > 0;
 }
 
 static void busy_report(eb_model *m) {
@@ -3858,7 +3899,7 @@ static void busy_evaluate(eb_model *m, int64_t until) {
                st->busy_changes[k % BUSY_CONFIGS] > t)
             k--;
         uint32_t config = st->busy_configs[k % BUSY_CONFIGS];
-        busy_conditions(m, t, config, &b, &certain, &possible);
+        busy_conditions(config, &b, &certain, &possible);
 
         memmove(st->certain, st->certain + 1, BUSY_LAG);
         memmove(st->possible, st->possible + 1, BUSY_LAG);
@@ -3871,11 +3912,13 @@ static void busy_evaluate(eb_model *m, int64_t until) {
             all_certain &= st->certain[i];
             if (st->possible[i]) none_possible = 0;
         }
+        /* The reset rule is exact, so it stays out of the lag window of the other rules. */
+        int reset_high = t < st->busy_fall;
         int seen = st->busy_seen[offset];
-        int expected = all_certain ? 1 : none_possible ? 0 : -1;
+        int expected = reset_high || all_certain ? 1 : none_possible ? 0 : -1;
         if (seen == BUSY_UNSAMPLED || expected < 0) busy_report(m);
         if (seen == BUSY_UNSAMPLED || expected < 0) continue;
-        if (expected && t >= st->t0_settled) st->stat[STATUS_BUSY_HIGH]++;
+        if (expected && !reset_high) st->stat[STATUS_BUSY_HIGH]++;
         if (!expected) st->stat[STATUS_BUSY_LOW]++;
         if (seen == expected) {
             busy_report(m);
@@ -3887,7 +3930,11 @@ static void busy_evaluate(eb_model *m, int64_t until) {
             st->wrong_from = t;
             st->wrong_expected = expected;
             st->wrong_config = config;
-            if (expected)
+            if (reset_high)
+                snprintf(st->wrong_text, sizeof st->wrong_text,
+                         "fewer than 128 crossings counted since reset, busy falls on edge %lld",
+                         (long long)st->busy_fall);
+            else if (expected)
                 snprintf(st->wrong_text, sizeof st->wrong_text,
                          "derandomizer fill at least %lld beats, accept queue at least %d, run "
                          "FIFO at least %d",
@@ -4501,8 +4548,7 @@ static void status_cycle(eb_model *m) {
         st->last_seq = m->seq;
         pedestal_history(m);
         rate_crossing(m);
-        if (m->seq == 128) st->t0_first_rows = m->cycle;
-        if (m->seq == BUSY_SETTLE_SEQ) st->t0_settled = m->cycle;
+        if (m->seq == PIPELINE_CROSSINGS) st->busy_fall = m->busy_fall;
         /* a commit that changes the source arms the spy at its boundary */
         int source = (int)(m->active.global[G_SPY] & 1);
         if (m->seq == m->active_from && source != st->source) {
@@ -4569,8 +4615,7 @@ static void status_reset(eb_model *m) {
     st->group_sent[0] = st->group_sent[1] = 0;
     st->layout_accept = -1;
     st->event_beat_count = 0;
-    st->t0_first_rows = INT64_MAX;
-    st->t0_settled = INT64_MAX;
+    st->busy_fall = BUSY_FALL_UNKNOWN;
     st->busy_config = (uint32_t)(m->slices * 512 * 3 / 4) | (12u << 16);
     st->busy_configs[0] = st->busy_config;
     st->busy_changes[0] = -1;

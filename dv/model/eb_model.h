@@ -69,9 +69,16 @@ int eb_model_object_lanes(eb_model *m, uint32_t *object);
 /* Expected tp_fire of the current edge, -1 before the first reset reaches the units */
 int eb_model_tp_fire(eb_model *m);
 
-/* 1 when busy must be high on the current edge (reset and the first 128
- * crossings after it), 0 when it is free */
+/* 1 when busy must be high on the current edge (reset, and every edge after it before the
+ * fall that ends the first 128 counted crossings), 0 when it is free */
 int eb_model_busy_required(eb_model *m);
+/* Busy on the current edge: 1 or 0 where the reset rule settles it (0 on the edge of the fall
+ * when the readout has been empty for 8 edges), -1 elsewhere */
+int eb_model_busy(eb_model *m);
+/* Edge on which busy falls after reset, T0(n) + 95 of the 128th counted crossing n, and the
+ * index n; -1 until T0(128) */
+int64_t eb_model_busy_fall(eb_model *m);
+int64_t eb_model_busy_crossing(eb_model *m);
 
 /* Expected irq of the current edge: 0 or 1, or -1 where the timing that the
  * specification leaves free decides it */
