@@ -104,6 +104,7 @@ TOP_TESTS += os_late_errors os_skew os_set_change os_corr_one os_mode_commit os_
 TOP_TESTS += os_veto_train os_filter_commit os_first_bcr os_primary_saturated
 TOP_TESTS += cluster_maps cluster_shapes cluster_commit cluster_masked cluster_oversampled cluster_reset
 TOP_TESTS += lost_first
+TOP_TESTS += busy_reset
 
 $(call sim_build, tb_small, tb, $(TB_FILES), -GNUM_SLICES=4)
 $(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)

@@ -37,6 +37,8 @@ class eb_env;
   longint            last_low_cycle;
   longint            last_l1a_cycle;
   longint            closed_edges;
+  int                busy_expected;
+  int                busy_falls_checked;
 
   function new(eb_knobs knobs, virtual eb_port_if port, virtual eb_axil_if axil_vif,
                virtual eb_axis_if axis_vif);
@@ -141,10 +143,27 @@ class eb_env;
     if (eb_model_irq(sb.model) >= 0 && port.irq !== 1'(eb_model_irq(sb.model)))
       sb.error("irq, the OR of the enabled sticky flags", $sformatf("%0d", eb_model_irq(sb.model)),
                $sformatf("%b", port.irq));
-    if (eb_model_busy_required(sb.model) && port.busy !== 1)
+    busy_expected = eb_model_busy(sb.model);
+    if (busy_expected == 1 && port.busy !== 1)
       sb.error($sformatf(
-               "busy in reset or the first 128 crossings (crossing seq %0d)", eb_model_seq(sb.model)
+               "busy in reset or before its fall after reset (crossing seq %0d, fall on edge %0d)",
+               eb_model_seq(
+                   sb.model
+               ),
+               eb_model_busy_fall(
+                   sb.model
+               )
                ), "1", $sformatf("%b", port.busy));
+    if (busy_expected == 0) begin
+      busy_falls_checked++;
+      if (port.busy !== 0)
+        sb.error($sformatf(
+                 "busy on the edge of its fall after reset, T0(%0d) + 95, with the readout empty",
+                 eb_model_busy_crossing(
+                     sb.model
+                 )
+                 ), "0", $sformatf("%b", port.busy));
+    end
     eb_model_busy_seen(sb.model, port.busy === 1'b1 ? 1 : port.busy === 1'b0 ? 0 : -1);
     frames.sample();
     axil.sample(cycle, closed);

@@ -41,6 +41,9 @@ package eb_tb_pkg;
   );
   import "DPI-C" function int eb_model_tp_fire(chandle m);
   import "DPI-C" function int eb_model_busy_required(chandle m);
+  import "DPI-C" function int eb_model_busy(chandle m);
+  import "DPI-C" function longint eb_model_busy_fall(chandle m);
+  import "DPI-C" function longint eb_model_busy_crossing(chandle m);
   import "DPI-C" function int eb_model_irq(chandle m);
   import "DPI-C" function int eb_model_in_reset(chandle m);
   import "DPI-C" function int eb_model_ports_closed(chandle m);
@@ -257,5 +260,6 @@ package eb_tb_pkg;
   `include "eb_tb_tests_os_review.svh"
   `include "eb_tb_tests_cluster.svh"
   `include "eb_tb_tests_lost_first.svh"
+  `include "eb_tb_tests_busy_reset.svh"
 
 endpackage

@@ -1228,6 +1228,7 @@ function automatic eb_test_base create_test(string name, eb_env env);
         "cluster_reset":
     return create_cluster_test(name, env);
     "lost_first": return create_lost_first_test(name, env);
+    "busy_reset": return create_busy_reset_test(name, env);
     default: return create_cover_test(name, env);
   endcase
 endfunction
