@@ -283,6 +283,17 @@ Test cases
        boundary. Only the window that reaches before crossing 0 carries the
        data-lost flag
      - FN-RO-04, FN-RS-01
+   * - ``busy_reset``
+     - twelve rounds, each a reset of one to five cycles followed by no BCR or
+       by a first BCR in a chosen cycle: the first cycle after reset, phases
+       0, 3, 6, 9 and 13, which cut their crossing short, and phase 14, which
+       does not, in crossings up to 127 and once in crossing 128. Three rounds
+       reset with the stream held and the queue and run FIFO full, and two
+       reset again in crossing 60, before the fall. In each, busy must be high
+       up to ``T0(n) + 94`` and low from ``T0(n) + 95`` for 30 cycles, where
+       ``n`` is 127, or 128 when the BCR cut one of the crossings 0 to 127
+       short, and the model must name the same crossing and cycle
+     - FN-RO-05, FN-RS-01
    * - ``bcr``
      - BCR in the wrong phase and at the wrong crossing
      - FN-TM-01
@@ -328,8 +339,8 @@ Test cases
      - FN-PD-01
    * - ``random_busy``, ``pedestal_busy``
      - the ``random`` and ``pedestal`` runs again (``+STATUS_BUSY=1``), with
-       busy compared on every edge after the first 128 crossings where the
-       level, queue and run FIFO rules settle it; the busy level is drawn below
+       busy compared on every edge where the reset rule or the level, queue
+       and run FIFO rules settle it; the busy level is drawn below
        half an event so that it switches while each event streams out, and a
        run fails unless busy was compared both high and low
      - FN-RO-05
@@ -700,7 +711,10 @@ On every edge of every top-level test the testbench checks the ports against
 the reset timing of the interface. AWREADY, WREADY, ARREADY, BVALID, RVALID and
 TVALID must be low while ``rst_n`` or a stage of the reset tree is low, and the
 lanes, ``busy``, ``irq`` and ``tp_fire`` are compared with the model, which
-runs the units on for two cycles after ``rst_n`` falls. Strobes that a test
+runs the units on for two cycles after ``rst_n`` falls. ``busy`` must be high
+from the first cycle after reset up to its fall after the 128th counted
+crossing, and low on the edge of that fall when the readout has been empty for
+8 cycles and BUSY_CONFIG has no level or queue setting of 0. Strobes that a test
 posts during a reset wait for the first open cycle, and a test can also force a
 strobe into a closed cycle, where it must be ignored.
 
@@ -735,11 +749,12 @@ few crossings after the read.
        crossing of the interface example); 0 while the ring may still be
        recording
    * - busy
-     - high where the derandomizer fill is surely at least the level, the queue
-       surely holds at least the queue setting or a run surely waits, low where
-       none of them can hold, each for 9 edges running (busy may lag its
-       conditions by 8 edges); a new BUSY_CONFIG applies from the commit
-       crossing
+     - high before the fall after reset, ``T0(n) + 95`` of the 128th counted
+       crossing ``n``, which is exact. After it, high where the derandomizer
+       fill is surely at least the level, the queue surely holds at least the
+       queue setting or a run surely waits, low where none of them can hold,
+       each for 9 edges running (busy may lag these conditions by 8 edges); a
+       new BUSY_CONFIG applies from the commit crossing
 
 The fill is bounded from the stream in derandomizer words. An event with
 records reserves its groups from its first valid beat at the latest and from
