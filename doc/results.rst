@@ -2390,6 +2390,24 @@ run again for this draw, so for them these are the outcomes of the run of
 release 1.3, also for the rows in ``eb_frame``, the register files and
 ``eb_top``, which the object RTL changed.
 
+The interface now fixes the cycle in which busy falls after reset,
+``T0(n) + 95`` of the 128th counted crossing ``n`` (see the interface, Readout,
+Stream and busy). The model holds busy to it exactly, and in every top-level
+test the testbench checks that busy is high up to the fall and, where the
+readout is empty, low on the fall edge. The new test ``busy_reset`` passed on
+both builds in Verilator (``busy_reset_small``, ``busy_reset_large``) and on
+the small build in the second simulator (``make test-poppy
+POPPY_TEST=busy_reset_small``), on the testbench of commit dc0f0ec. In each of
+its twelve rounds busy was high up to ``T0(n) + 94`` and low from
+``T0(n) + 95``, with ``n`` = 127 in the six rounds where no crossing of index 0
+to 127 was cut short (no BCR, a first BCR in phase 14, one in crossing 128) and
+``n`` = 128 in the six where the first BCR cut one short (phases 0, 3, 6, 9 and
+13, and the first cycle after reset). The same code then passed every
+top-level test of the list on both builds (76 tests, 152 runs), among them
+``reset``, ``reset_points``, ``reset_pulse``, ``bcr``, ``commit_first_bcr``,
+``lost_first`` and ``reset_cycles``, and ``random_busy`` and ``pedestal_busy``
+on both builds.
+
 Known issues
 ------------
 
@@ -2465,13 +2483,6 @@ Known issues
        raises the seed threshold only (from lower to higher), and
        ``cluster_reset`` checks one event, because the accepts before each
        reset are cut off with their events.
-   * - Busy after a first BCR that cuts a crossing short
-     - ``busy`` stays high after reset until 128 crossings are written, and
-       the readout counts a crossing when its result words of phase 14 are
-       written. The crossing that the first BCR cuts short has no phase 14,
-       so busy falls one crossing later than a count of crossings by index
-       would give. The interface does not say which count applies, and the
-       model only checks that busy is high up to crossing 128.
    * - CI processor time
      - The quiet ``.ci/run`` of release 1.4 (commit 3cc9efc, clean clone, empty
        ``HOME``, nothing else running, timed with ``time``) took 34 min 28 s on
