@@ -95,9 +95,10 @@ the suite.
      - Busy low during reset invites accepts that are ignored, and an accept
        just after reset reads rows never written.
      - low
-     - Busy high in reset and until 128 crossings are written, and such a
+     - Busy high in reset and until 128 whole crossings are written (the
+       crossing that the first BCR cuts short does not count), and such a
        window gives a data-lost event.
-     - ``reset``, ``readout``
+     - ``reset``, ``readout``, ``busy_reset``
    * - R11
      - At 50 times saturation and 50 ns peaking time the first saturated sample
        comes two crossings early, beyond the reach of a first-or-next rule.
