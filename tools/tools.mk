@@ -58,23 +58,48 @@ POPPY_ALL_FLAGS ?= --two-state=random:$(POPPY_SEED) --two-state-module eb_top
 
 # Each run builds and simulates on one thread, because the runs already fill
 # the job slots. The 88 runs then took 998 s of CPU instead of 1,247 s, run
-# side by side on a loaded machine. poppy batch compiles once only for a
-# testbench without foreign code, and this one imports the model by DPI-C, so
-# it compiled every row again.
+# side by side on a loaded machine.
 POPPY_ALL_THREADS ?= --build-threads 1 --threads 1
+
+# The C sources of a build (the reference model) are compiled once into a
+# library that each run loads with -sv_lib, with the flags that Poppy gives a
+# C source of its command line (cc -O1 -shared -fPIC). Given the source, every
+# run compiled it again, about 0.9 s of the 1.5 s of CPU that a run spends
+# before time 0. The rest of the compile cannot be shared: --cache keeps
+# nothing and poppy batch compiles every row again for a testbench that
+# imports foreign code or starts in two states, and ours does both.
+poppy_c_files = $(filter %.c,$(build.$(1).files))
+poppy_lib_dir = $(BUILD)/poppy/lib.$(1)
+poppy_lib = $(if $(call poppy_c_files,$(1)),$(call poppy_lib_dir,$(1))/build.ok)
+POPPY_ALL_BUILDS = $(sort $(foreach test,$(POPPY_ALL_TESTS),$(test.$(test).build)))
+
+$(BUILD)/poppy/lib.%/build.ok: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@ $(@D)/cpu
+	@if dv/scripts/cpu_time.sh $(@D)/cpu $(CC) -O1 -shared -fPIC -o $(@D)/foreign.so \
+	    $(call poppy_c_files,$*) > $(@D)/build.log 2>&1; then \
+	  touch $@; \
+	else \
+	  echo "C library of $* failed, see $(@D)/build.log"; \
+	  head -n 10 $(@D)/build.log; \
+	fi
 
 .PHONY: test-second test-second-run
 test-second-run: $(foreach test,$(POPPY_ALL_TESTS),$(BUILD)/poppy/$(test)/result)
 
-$(BUILD)/poppy/%/result: $$(test.$$*.deps) FORCE
+$(BUILD)/poppy/%/result: $$(test.$$*.deps) $$(call poppy_lib,$$(test.$$*.build)) FORCE
 	@dv/scripts/run_check.sh --name poppy.$* --dir $(@D) --pass-line \
 	  --timeout $(or $(test.$*.timeout),$(SIM_TIMEOUT)) \
+	  $(if $(call poppy_lib,$(test.$*.build)),--needs $(call poppy_lib,$(test.$*.build))) \
 	  $(if $(KNOWN_FAIL.$*),--known-issue $(call shell_quote,$(KNOWN_FAIL.$*))) -- \
 	  $(POPPY) sim --timescale 1ns/1ps $(build.$(test.$*.build).flags) \
-	  $(call file_args,$(build.$(test.$*.build).files)) \
+	  $(call file_args,$(filter-out %.c,$(build.$(test.$*.build).files))) \
+	  $(if $(call poppy_c_files,$(test.$*.build)),-sv_lib $(call poppy_lib_dir,$(test.$*.build))/foreign) \
 	  --top $(build.$(test.$*.build).top) --seed $(POPPY_SEED) $(POPPY_ALL_FLAGS) $(POPPY_ALL_THREADS) $(test.$*.args)
 
 check.test-second.clean := $(BUILD)/poppy
 
 test-second: checks-run
-	@dv/scripts/summarize.sh --started $(CHECK_START) --goal test-second poppy $(BUILD)/poppy $(POPPY_ALL_TESTS)
+	@dv/scripts/summarize.sh --started $(CHECK_START) --goal test-second \
+	  --cpu-also "$(foreach build,$(POPPY_ALL_BUILDS),$(if $(call poppy_lib,$(build)),$(call poppy_lib_dir,$(build))/cpu))" \
+	  poppy $(BUILD)/poppy $(POPPY_ALL_TESTS)
