@@ -947,6 +947,79 @@ and the fourth mutant draw were added. The run before that one stopped after
 compiled model; ``dv/mutants/run.sh`` now deletes those files once a row's
 outcome is written.
 
+Cuts after the release 1.4 run
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every run of ``test-second`` was given the C source of the reference model,
+so the second simulator compiled the model again for each of its 89 runs. The
+model is now compiled once per goal into a shared library, with the compiler
+flags that the simulator used for it (``-O1``), and every run loads that
+library. The SystemVerilog of the testbench is still compiled once a run,
+because the simulator keeps no compile between runs of a testbench that
+imports C functions or starts from a random two-state state, neither in its
+cache folder nor in its batch mode (``tools/README.rst`` has the details).
+
+The goal was timed with ``/usr/bin/time -v make test-second`` in a fresh
+build folder, counting user and system time of the whole make, before and
+after the change. The machine was shared with other work under a load of 12
+to 29, which stretches every figure, so the pair run side by side is the
+fairer comparison. A single run of ``smoke_small`` was also timed eight times
+each way, alternating.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Before (s)
+     - After (s)
+   * - Goal with 4 job slots, one run after the other
+     - 404.9
+     - 363.6
+   * - Goal with 2 job slots each, both runs at the same time
+     - 499.3
+     - 392.2
+   * - One run of ``smoke_small``, mean of eight
+     - 3.07
+     - 2.21
+
+The library itself takes about 1 s to compile. All 89 runs passed in every
+measurement, and in both pairs each run's log was the same, byte for byte,
+before and after. We expect the goal to save about 0.9 s a run, or 80 s of
+processor time in all, on a quiet machine.
+
+We also looked for testbenches that two goals build with the same flags when
+CI runs all goals together, and found none left to share. A dry run of
+``make -n`` for the test, coverage, lint, elab and formal goals together lists
+29 simulation builds, each in a folder of its own and each with its own top,
+parameters or defines. The 25 builds with counted tests are made once with
+coverage and serve both the test and the coverage goal, while the large
+builds and the planted RAM collision are made once without. Lint and
+elaboration do not build a testbench, and the second simulator compiles its
+own. Of the unchanged copies in the mutant goal, only ``frame_large`` is built
+with the same flags as in the test goal (no coverage, ``-O0``). The copy
+builds it from its own copy of ``rtl/``, so the compiler cache already serves
+its C++ (6.8 s for the test build in the earlier run above). Sharing the
+whole build would mean changing the mutant runs, which were left alone.
+
+Three other candidates were looked at and left as they are:
+
+* ``learn_crosscheck`` runs the same simulation as ``bunch_learn_small``, with
+  the model's learning dump switched on. On the instrumented small build that
+  run took 2.5 to 2.8 s of CPU either way (three times each). Reading the dump
+  from the ``bunch_learn_small`` run would tie the two checks together for
+  less than 3 s.
+* ``random_busy`` and ``pedestal_busy`` repeat the stimulus of ``random`` and
+  ``pedestal`` on purpose, so that busy is compared in a run of its own.
+* Each formal task reads and prepares its design before the solver starts.
+  In one run of the formal goal with three job slots (914 s of CPU, all 21
+  tasks passing), reading and preparing took 0.3 to 4.2 s a task and 26 s in
+  all, from the logs of those steps. Six pairs of tasks read the same design
+  with the same defines (the prove or bmc task and the cover task of
+  ``eb_decide``, ``eb_decide_pair``, ``eb_event_out``, ``eb_readout`` and
+  ``eb_readout_front``, and the slots and cover tasks of ``eb_cluster``), so
+  5.3 s of it is done a second time. The solver takes the rest, and no two
+  tasks prove the same properties at the same depth.
+
 Implementation
 --------------
 
