@@ -63,11 +63,13 @@ POPPY_ALL_THREADS ?= --build-threads 1 --threads 1
 
 # The C sources of a build (the reference model) are compiled once into a
 # library that each run loads with -sv_lib, with the flags that Poppy gives a
-# C source of its command line (cc -O1 -shared -fPIC). Given the source, every
+# C source on its command line (cc -O1 -shared -fPIC). Given the source, every
 # run compiled it again, about 0.9 s of the 1.5 s of CPU that a run spends
-# before time 0. The rest of the compile cannot be shared: --cache keeps
-# nothing and poppy batch compiles every row again for a testbench that
-# imports foreign code or starts in two states, and ours does both.
+# before time 0. The 89 runs then took 392 s instead of 499 s, both run side
+# by side on a loaded machine. The rest of the compile cannot be shared,
+# because --cache keeps nothing and poppy batch compiles every row again for
+# a testbench that imports foreign code or starts in two states, and ours
+# does both.
 poppy_c_files = $(filter %.c,$(build.$(1).files))
 poppy_lib_dir = $(BUILD)/poppy/lib.$(1)
 poppy_lib = $(if $(call poppy_c_files,$(1)),$(call poppy_lib_dir,$(1))/build.ok)
