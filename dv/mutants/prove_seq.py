@@ -9,7 +9,6 @@ both copies alike.
 """
 
 import argparse
-import json
 import os
 import re
 import subprocess
@@ -53,6 +52,10 @@ def side_script(name, folder, files, top, require=None, keep=None, zero_init=Fal
     lines += [
         "proc",
         "flatten",
+        # Merge the write ports of each array before mapping it. A reset loop
+        # writes every word through a port of its own, and without the merge
+        # the coefficient arrays of eb_fir became 850,000 cells in each copy.
+        "memory_share",
         "memory_map",
         "opt_clean",
         f"select -set cuts t:eb_ram_cut t:$paramod*eb_ram_cut* {cells}".rstrip(),
@@ -97,7 +100,7 @@ def main():
         "hierarchy -top miter",
         "opt_clean",
         "write_rtlil miter.il",
-        "write_json miter.json",
+        "tee -q -o ports.txt portlist miter",
     ]
     with open(os.path.join(work, "miter.ys"), "w") as handle:
         handle.write("\n".join(script) + "\n")
@@ -105,8 +108,12 @@ def main():
         print(f"prove_seq.py: the miter does not build, see {work}/miter.log")
         return 1
 
-    ports = json.load(open(os.path.join(work, "miter.json")))["modules"]["miter"]["ports"]
-    inputs = {name: len(port["bits"]) for name, port in ports.items() if port["direction"] == "input"}
+    inputs = {}
+    with open(os.path.join(work, "ports.txt")) as ports:
+        for line in ports:
+            match = re.fullmatch(r"input \[(\d+):(\d+)\] (.+)", line.strip())
+            if match:
+                inputs[match.group(3)] = abs(int(match.group(1)) - int(match.group(2))) + 1
     if "in_clk" not in inputs or "in_rst_n" not in inputs:
         print(f"prove_seq.py: {args.top} has no clk and rst_n inputs to start from")
         return 1
@@ -137,11 +144,12 @@ def main():
     # cycles after reset. Without it the property engine was seen to stall on
     # the two copies of a multiplier. ABC's newer &scorr does the same merging
     # as its scorr: on the filter of m77 it took 16 s where scorr took 14
-    # minutes.
+    # minutes. Retiming and rewriting what is left then give pdr fewer
+    # registers to reason about, which took the engine of m66 from 50 s to 18 s.
     with open(os.path.join(work, "equal.sby"), "w") as handle:
         handle.write(
             "[options]\nmode prove\nmulticlock off\n\n"
-            "[engines]\nabc &get -n; &scorr; &scorr -F 6; &put; pdr\n\n"
+            "[engines]\nabc &get -n; &scorr; &scorr -F 6; &put; dretime; drw; pdr\n\n"
             "[script]\nread_rtlil miter.il\nread_verilog -formal wrapper.sv\nprep -top wrapper\n\n"
             f"[files]\n{work}/miter.il\n{work}/wrapper.sv\n"
         )
