@@ -947,6 +947,123 @@ and the fourth mutant draw were added. The run before that one stopped after
 compiled model; ``dv/mutants/run.sh`` now deletes those files once a row's
 outcome is written.
 
+Proofs of the equivalent mutant rows
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+In the run of release 1.4 the miter proofs were the longest mutant rows, with
+708 s of processor time for m77 and 347 s for m51. We then timed every proof
+that closes an equivalent row on its own, outside make. Each row got a folder
+with ``gold/``, a copy of ``rtl/``, and ``rtl/``, the same copy with the row's
+line changed, and ran the command that ``dv/mutants/run.sh`` gives it, timed
+by ``/usr/bin/time`` (user plus system). For m51 that is::
+
+    python3 dv/mutants/prove_seq.py --gold m51/gold --gate m51/rtl \
+      --top eb_top --param NUM_SLICES=4 --require eb_cal \
+      --keep eb_reset_tree,eb_tag_chain,eb_slice,eb_slice_array,eb_cal \
+      --zero-init --work m51/miter/eb_top FILES_OF_RTL_EB_F
+
+m22, m23 and m26 run on their module and then on the unit of their test, as
+the runner does, and m46 runs eqy, which did not change. The old and the new
+script ran side by side on each row, on this 8-core machine under a load of
+about 20, so the two columns compare with each other but not with the CI run.
+Under that load a second run of the same proof took up to half as long again,
+so the rows of less than a minute, which spend most of their time reading and
+flattening the design, show no change beyond that spread.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Top of the proof
+     - Before (s)
+     - After (s)
+   * - m22
+     - ``eb_pattern``
+     - 29
+     - 31
+   * - m23
+     - ``eb_pattern``
+     - 28
+     - 30
+   * - m26
+     - ``eb_align_lock``, then ``eb_align``
+     - 25
+     - 23
+   * - m46
+     - ``eb_sat`` (eqy)
+     - 23
+     - 23, not run again
+   * - m49
+     - ``eb_top``
+     - 49
+     - 46
+   * - m50
+     - ``eb_top``
+     - 38
+     - 35
+   * - m51
+     - ``eb_top``
+     - 167
+     - 104
+   * - m59
+     - ``eb_top``
+     - 29
+     - 28
+   * - m66
+     - ``eb_top``
+     - 103
+     - 70
+   * - m77
+     - ``eb_fir``
+     - 473
+     - 95
+   * - m144
+     - ``eb_slice``
+     - 8
+     - 8
+   * - All eleven
+     -
+     - 971
+     - 493
+
+Three changes make the difference. None of them touches the miter, which
+still compares every output of the top in every cycle after a common reset,
+and the proof is still unbounded.
+
+* ``memory_share`` merges the write ports of each array before ``memory_map``
+  turns it into registers. The reset loop of ``eb_fir`` writes each of the 60
+  coefficient entries through a port of its own, and the mapping made 855,000
+  cells of them in each copy (25 s and 1.6 GB). After the merge the filter maps
+  to 38,600 cells in 1.7 s, and the miter of m77 builds in 21 s instead of
+  289 s and 8 GB. The pass only folds ports of one array together, so the
+  registers, their reset values and the order of the writes stay the same.
+* The inputs of the miter come from Yosys's ``portlist`` instead of a JSON
+  dump of the whole design, which was 166 MB for m77.
+* ABC retimes (``dretime``) and rewrites (``drw``) what register
+  correspondence leaves before pdr starts. On the AIG files of the old runs,
+  the engine alone took 18 s instead of 50 s on m66, 17 s instead of 22 s on
+  m22 and 72 s instead of 80 s on m51.
+
+A change that does show still fails the proof. m52 and m53, which
+``satdecide`` kills, give a counterexample on ``eb_cal`` in the second cycle
+after reset, and m53 with the top and kept units of m51 gives one 82 cycles
+after reset. m26 still fails on ``eb_align_lock`` before it passes on
+``eb_align``. SymbiYosys replays each counterexample on the model before
+retiming.
+
+We tried other steps and left them out. Reading the sources with
+``read_verilog -mem2reg`` built the filter in 1 s, but it changed the arrays of
+``eb_cal`` as well, and m51 then took 174 s against 132 s for the old
+script, with pdr going to frame 30 instead of 27. On the AIG files, ABC's
+``dprove`` took 14 s on m66 and 71 s on m51, and interpolation (``int``) 15 s
+and 107 s, but neither answered on m22 within 400 s. pdr with CTG handling
+(``-n -c``) took 116 s on m51, against 80 s without it. The abc engine of
+SymbiYosys must end in pdr in any case. No scope became smaller. The scope
+rows on ``eb_top`` need the tag chain and the reset tree, which hide the
+change, and the number of slices is part of the design under proof, so a top
+with fewer slices would prove something else. m77 already runs on ``eb_fir``
+with its multiplier alone.
+
 Implementation
 --------------
 
@@ -1856,7 +1973,8 @@ kept.
 
 The miter proofs first merge the registers that hold equal values in both
 copies (register correspondence in ABC, once plain and once with six frames of
-induction) and then run the property engine on what is left. With the property
+induction), then retime and rewrite what is left and run the property engine
+on it (see Run times, CI run time, for the last two steps). With the property
 engine alone, m65 gave no answer from a zero start in 25 minutes and m66 took
 22 minutes on a loaded machine. With the merge, in one ``make mutants`` run
 of the table, they took 122 s and 148 s, and the other scope proofs 12 to
