@@ -106,6 +106,11 @@ sim_run_args =
 
 shell_quote = '$(subst ','\'',$(1))'
 
+# A mutant row runs a shared build with its select as an extra plusarg, and
+# writes its result in a folder of its own so that rows can run side by side.
+SIM_RESULT_DIR ?= $(BUILD)/test
+SIM_EXTRA_PLUSARGS ?=
+
 # A failed build leaves no build.ok, and every test of it then fails on its own.
 $(BUILD)/sim/%/build.ok: FORCE
 	@mkdir -p $(@D)
@@ -120,7 +125,7 @@ $(BUILD)/sim/%/build.ok: FORCE
 	  grep -E '^%(Error|Warning)' $(@D)/build.log | head -n 10; \
 	fi
 
-$(BUILD)/test/%/result: $$(call sim_dir,$$(test.$$*.build))/build.ok $$(test.$$*.deps) FORCE
+$(SIM_RESULT_DIR)/%/result: $$(call sim_dir,$$(test.$$*.build))/build.ok $$(test.$$*.deps) FORCE
 	@rm -f $(@D)/coverage.dat
 	@dv/scripts/run_check.sh --name $* --dir $(@D) --pass-line \
 	  --timeout $(or $(test.$*.timeout),$(SIM_TIMEOUT)) \
@@ -128,7 +133,7 @@ $(BUILD)/test/%/result: $$(call sim_dir,$$(test.$$*.build))/build.ok $$(test.$$*
 	  $(if $(test.$*.expect),--expect-failure $(call shell_quote,$(test.$*.expect))) \
 	  $(if $(KNOWN_FAIL.$*),--known-issue $(call shell_quote,$(KNOWN_FAIL.$*))) \
 	  -- $(call sim_dir,$(test.$*.build))/sim $(SIM_PLUSARGS) $(test.$*.args) \
-	  $(call sim_run_args,$*,$(test.$*.build))
+	  $(call sim_run_args,$*,$(test.$*.build)) $(SIM_EXTRA_PLUSARGS)
 
 .PHONY: test-run
 test-run: $(TEST_RESULTS)

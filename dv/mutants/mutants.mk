@@ -3,48 +3,61 @@
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_TIMEOUT ?= 180
-MUTANT_IDS := $(shell awk -F'\t' '/^m[0-9]/ { print $$1 }' $(MUTANT_TABLE))
-MUTANT_TESTS := $(sort $(shell awk -F'\t' '/^m[0-9]/ { print $$7 }' $(MUTANT_TABLE)))
+MUTANT_ROWS := $(shell awk -F'\t' '/^m[0-9]/ { print $$1 ":" $$7 }' $(MUTANT_TABLE))
+MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
+mutant_test = $(patsubst $(1):%,%,$(filter $(1):%,$(MUTANT_ROWS)))
+mutant_build = $(test.$(call mutant_test,$(1)).build)
+MUTANT_TESTS := $(sort $(foreach id,$(MUTANT_IDS),$(call mutant_test,$(id))))
+MUTANT_BUILDS := $(sort $(foreach test,$(MUTANT_TESTS),$(test.$(test).build)))
 MUTANT_OUTCOMES := $(foreach id,$(MUTANT_IDS),$(MUTANT_DIR)/$(id)/outcome)
 MUTANT_BASELINES := $(foreach test,$(MUTANT_TESTS),$(MUTANT_DIR)/baseline/$(test)/outcome)
 
+# Every row of a simulation build sits behind a select in one planted copy
+# of rtl/ for that build (dv/mutants/plant.py), so the testbench is built
+# once and each row and the unchanged run (no select) cost one test run.
+# The rows that cannot sit behind a select, those of own_copy.tsv among them,
+# build a copy of their own as before.
+#
 # The copies compile the top-level testbench at -O0 as well, unlike the test
-# goal. A row there recompiles nearly the whole small build and its test stops
-# within seconds. Rows m115, m116 and m141 took 149 s, 158 s and 48 s against
-# 258 s, 229 s and 79 s at -O1, and the longest unchanged copy
-# (sets_random_small) ran 24 s instead of 4 s.
+# goal. The nine rows on the small build stop within seconds, and the
+# longest unchanged run (sets_random_small) took 24 s instead of 4 s.
 MUTANT_QUICK_TOPS = $(SIM_QUICK_TOPS) tb
 
 MUTANT_ENV = MUTANT_DIR=$(MUTANT_DIR) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) MUTANT_QUICK_TOPS='$(MUTANT_QUICK_TOPS)'
 
+mutant_build_ids = $(strip $(foreach id,$(MUTANT_IDS),$(if $(filter $(1),$(call mutant_build,$(id))),$(id))))
+mutant_build_tests = $(foreach test,$(MUTANT_TESTS),$(if $(filter $(1),$(test.$(test).build)),$(test)))
+
+$(MUTANT_DIR)/shared/%/status: FORCE
+	@$(MUTANT_ENV) dv/scripts/cpu_time.sh $(MUTANT_DIR)/shared/$*/cpu dv/mutants/run.sh build $* $(call mutant_build_ids,$*)
+
 $(MUTANT_OUTCOMES): $(MUTANT_DIR)/%/outcome: FORCE
-	@$(MUTANT_ENV) dv/scripts/cpu_time.sh $(MUTANT_DIR)/$*/cpu dv/mutants/run.sh mutant $*
+	@$(MUTANT_ENV) dv/scripts/cpu_time.sh $(MUTANT_DIR)/$*/cpu dv/mutants/run.sh row $* $(call mutant_build,$*)
 
 $(MUTANT_BASELINES): $(MUTANT_DIR)/baseline/%/outcome: FORCE
-	@$(MUTANT_ENV) dv/scripts/cpu_time.sh $(MUTANT_DIR)/baseline/$*/cpu dv/mutants/run.sh baseline $*
+	@$(MUTANT_ENV) dv/scripts/cpu_time.sh $(MUTANT_DIR)/baseline/$*/cpu dv/mutants/run.sh baseline $* $(test.$*.build)
 
-# The unchanged copies of the tests run first, because their builds fill the
-# compiler cache: most mutants change one or two generated files and reuse
-# the rest. Copies of tests that share a build run one after the other for
-# the same reason. Then the rows of the chip-level testbenches and those with
-# a wider proof start ahead of the others, because they take longest. The
-# two steps are two runs of make, because make starts a target that waits
-# for another only once it has been through its whole list.
-mutant_build_tests = $(foreach test,$(MUTANT_TESTS),$(if $(filter $(1),$(test.$(test).build)),$(test)))
-$(foreach build,$(sort $(foreach test,$(MUTANT_TESTS),$(test.$(test).build))), \
-  $(foreach test,$(wordlist 2,$(words $(MUTANT_TESTS)),$(call mutant_build_tests,$(build))),$(eval \
-    $(MUTANT_DIR)/baseline/$(test)/outcome: $(MUTANT_DIR)/baseline/$(firstword $(call mutant_build_tests,$(build)))/outcome)))
+$(MUTANT_DIR)/shared/%/cleaned: FORCE
+	@$(MUTANT_ENV) dv/mutants/run.sh clean $*
 
+# The rows with a wider proof take longest, so they start first within their
+# build, and the unchanged run before the rows.
 MUTANT_SCOPE_IDS := $(shell awk -F'\t' '/^m[0-9]/ { print $$1 }' dv/mutants/scopes.tsv 2> /dev/null)
-MUTANT_CHIP_TESTS := $(foreach test,$(MUTANT_TESTS),$(if $(filter $(build.$(test.$(test).build).top),$(SIM_CHIP_TOPS)),$(test)))
-MUTANT_CHIP_IDS := $(shell awk -F'\t' '/^m[0-9]/ && index(" $(MUTANT_CHIP_TESTS) ", " " $$7 " ") { print $$1 }' $(MUTANT_TABLE))
-MUTANT_FIRST := $(foreach test,$(MUTANT_CHIP_TESTS),$(MUTANT_DIR)/baseline/$(test)/outcome)
-MUTANT_NEXT := $(foreach id,$(filter $(MUTANT_SCOPE_IDS) $(MUTANT_CHIP_IDS),$(MUTANT_IDS)),$(MUTANT_DIR)/$(id)/outcome)
+$(foreach build,$(MUTANT_BUILDS),$(eval \
+  $(MUTANT_DIR)/shared/$(build)/cleaned: \
+    $(foreach test,$(call mutant_build_tests,$(build)),$(MUTANT_DIR)/baseline/$(test)/outcome) \
+    $(foreach id,$(filter $(MUTANT_SCOPE_IDS),$(call mutant_build_ids,$(build))) $(filter-out $(MUTANT_SCOPE_IDS),$(call mutant_build_ids,$(build))),$(MUTANT_DIR)/$(id)/outcome)))
+$(foreach id,$(MUTANT_IDS),$(eval $(MUTANT_DIR)/$(id)/outcome: $(MUTANT_DIR)/shared/$(call mutant_build,$(id))/status))
+$(foreach test,$(MUTANT_TESTS),$(eval $(MUTANT_DIR)/baseline/$(test)/outcome: $(MUTANT_DIR)/shared/$(test.$(test).build)/status))
+
+# The chip-level builds start first because they take longest, and then the
+# builds with the most rows.
+MUTANT_CHIP_BUILDS := $(foreach build,$(MUTANT_BUILDS),$(if $(filter $(build.$(build).top),$(SIM_CHIP_TOPS)),$(build)))
+MUTANT_ORDER := $(MUTANT_CHIP_BUILDS) $(shell printf '%s\n' $(foreach build,$(filter-out $(MUTANT_CHIP_BUILDS),$(MUTANT_BUILDS)),$(words $(call mutant_build_ids,$(build))):$(build)) | sort -t: -k1,1nr -k2 | cut -d: -f2)
 
 .PHONY: mutants mutants-run
 mutants-run:
-	@$(MAKE) --no-print-directory -k $(MUTANT_FIRST) $(filter-out $(MUTANT_FIRST),$(MUTANT_BASELINES)) || true
-	@$(MAKE) --no-print-directory -k $(MUTANT_NEXT) $(filter-out $(MUTANT_NEXT),$(MUTANT_OUTCOMES)) || true
+	@$(MAKE) --no-print-directory -k $(foreach build,$(MUTANT_ORDER),$(MUTANT_DIR)/shared/$(build)/cleaned) || true
 
 check.mutants.clean := $(MUTANT_DIR)
 

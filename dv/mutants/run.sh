@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Mutation runs on copies of rtl/, one row of dv/mutants/mutants.tsv each
+# Mutation runs of dv/mutants/mutants.tsv, on one planted copy of rtl/ per build
 set -u
 
 cd "$(dirname "$0")/../.."
@@ -8,7 +8,10 @@ root=$(pwd)
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
 scopes=${MUTANT_SCOPES:-dv/mutants/scopes.tsv}
+own_copies=${MUTANT_OWN_COPIES:-dv/mutants/own_copy.tsv}
 out=${MUTANT_DIR:-build/mutants}
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
 timeout_seconds=${MUTANT_TIMEOUT:-180}
 build_jobs=${MUTANT_SIM_BUILD_JOBS:-1}
 quick_tops=${MUTANT_QUICK_TOPS:-}
@@ -44,14 +47,28 @@ prepare_tree() {
   done
 }
 
-run_test() {
+sim_make() {
   local dir=$1
-  local test=$2
+  shift
   local quick=()
   [ -n "$quick_tops" ] && quick=(SIM_QUICK_TOPS="$quick_tops")
   env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
     make -C "$dir" --no-print-directory BUILD=build SIM_TIMEOUT="$timeout_seconds" \
-    SIM_BUILD_JOBS="$build_jobs" "${quick[@]}" "build/test/$test/result" > "$dir/make.log" 2>&1
+    SIM_BUILD_JOBS="$build_jobs" "${quick[@]}" "$@"
+}
+
+run_test() {
+  local dir=$1
+  local test=$2
+  sim_make "$dir" "build/test/$test/result" > "$dir/make.log" 2>&1
+}
+
+# input files that the runs of the given tests read, relative to the copy
+test_deps() {
+  local dir=$1
+  shift
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$dir" --no-print-directory -s BUILD=build \
+    --eval="print-deps: ; @echo \$(foreach test,$*,\$(test.\$(test).deps))" print-deps 2> /dev/null
 }
 
 # first line of a failed run that says why
@@ -64,20 +81,36 @@ failure_line() {
 judge() {
   local dir=$1
   local test=$2
-  local result="$dir/build/test/$test/result"
-  local log="$dir/build/test/$test/log"
+  local results=${3:-$dir/build/test}
+  local sim=${4:-$dir/build/sim}
+  local result="$results/$test/result"
+  local log="$results/$test/log"
   local line
   if [ ! -s "$result" ]; then
-    echo "error no result from $test, see $dir/make.log"
+    if out_of_space "$dir/make.log"; then
+      echo "error no result from $test, the disk was full, see $dir/make.log"
+    else
+      echo "error no result from $test, see $dir/make.log"
+    fi
     return
   fi
   line=$(head -n 1 "$result")
   case "$line" in
     PASS*) echo "passed $test" ;;
-    *"not built"*) echo "not-built $test, see $dir/build/sim/$test/build.log" ;;
+    *"not built"*)
+      if out_of_space "$sim"/*/build.log; then
+        echo "error $test was not built because the disk was full, see $sim"
+      else
+        echo "not-built $test, see $sim/$test/build.log"
+      fi
+      ;;
     *"timed out"*) echo "timed-out $test ran past $timeout_seconds s" ;;
     *) echo "failed $test: $(failure_line "$log")" ;;
   esac
+}
+
+out_of_space() {
+  grep -q -s -i 'No space left on device' "$@"
 }
 
 # Prove the mutated module equal to the original one, with registers matched
@@ -229,6 +262,44 @@ trim_build() {
   find "$dir/build/sim" -type f ! -name '*.log' -delete
 }
 
+# Verdict of a row from the outcome of its test run. A survivor is proved on
+# DIR/gold and DIR/rtl, the original and the single changed line.
+verdict() {
+  local dir=$1
+  local id=$2
+  local result=$3
+  local row file test operator
+  row=$(row_of "$id")
+  file=$(field "$row" 2)
+  test=$(field "$row" 7)
+  operator=$(field "$row" 8)
+  local detail=${result#* }
+  case "${result%% *}" in
+    failed) echo "killed by $detail" ;;
+    not-built) echo "not-applicable the mutant does not build: $detail" ;;
+    timed-out) echo "timed-out $detail, which is no kill" ;;
+    passed)
+      if [ -n "$(waiver_of "$id")" ]; then
+        echo "survived $test"
+      elif [ -n "$(scope_of "$id")" ]; then
+        if prove_in_scope "$dir" "$file" "$id"; then
+          echo "equivalent, $test passes and a miter proof from reset on $(scope_of "$id" | cut -f 1) shows no output differs"
+        else
+          echo "survived $test, and the miter proof on $(scope_of "$id" | cut -f 1) does not show it equivalent, see $dir/miter"
+        fi
+      elif [ "$operator" != reset-value ] && prove_equivalent "$dir" "$file" "$test"; then
+        echo "equivalent, $test passes and eqy proves the mutant equal to the original"
+      elif prove_from_reset "$dir" "$file" "$test"; then
+        echo "equivalent, $test passes and a miter proof from reset shows no output differs"
+      else
+        echo "survived $test, and neither eqy nor the miter proof shows it equivalent, see $dir/eqy and $dir/miter"
+      fi
+      ;;
+    *) echo "$result" ;;
+  esac
+}
+
+# A row on a copy of its own, with the whole testbench built for it
 run_mutant() {
   local id=$1
   local dir="$out/$id"
@@ -239,13 +310,12 @@ run_mutant() {
     echo "error no row $id in $table" > "$dir/outcome"
     return
   fi
-  local file line old new test operator
+  local file line old new test
   file=$(field "$row" 2)
   line=$(field "$row" 3)
   old=$(field "$row" 4)
   new=$(field "$row" 5)
   test=$(field "$row" 7)
-  operator=$(field "$row" 8)
 
   prepare_tree "$dir"
   cp -r "$dir/rtl" "$dir/gold"
@@ -260,34 +330,7 @@ run_mutant() {
   fi
 
   run_test "$dir" "$test"
-  local result
-  result=$(judge "$dir" "$test")
-  local detail=${result#* }
-  local outcome
-  case "${result%% *}" in
-    failed) outcome="killed by $detail" ;;
-    not-built) outcome="not-applicable the mutant does not build: $detail" ;;
-    timed-out) outcome="timed-out $detail, which is no kill" ;;
-    passed)
-      if [ -n "$(waiver_of "$id")" ]; then
-        outcome="survived $test"
-      elif [ -n "$(scope_of "$id")" ]; then
-        if prove_in_scope "$dir" "$file" "$id"; then
-          outcome="equivalent, $test passes and a miter proof from reset on $(scope_of "$id" | cut -f 1) shows no output differs"
-        else
-          outcome="survived $test, and the miter proof on $(scope_of "$id" | cut -f 1) does not show it equivalent, see $dir/miter"
-        fi
-      elif [ "$operator" != reset-value ] && prove_equivalent "$dir" "$file" "$test"; then
-        outcome="equivalent, $test passes and eqy proves the mutant equal to the original"
-      elif prove_from_reset "$dir" "$file" "$test"; then
-        outcome="equivalent, $test passes and a miter proof from reset shows no output differs"
-      else
-        outcome="survived $test, and neither eqy nor the miter proof shows it equivalent, see $dir/eqy and $dir/miter"
-      fi
-      ;;
-    *) outcome=$result ;;
-  esac
-  echo "$outcome$moved" > "$dir/outcome"
+  echo "$(verdict "$dir" "$id" "$(judge "$dir" "$test")")$moved" > "$dir/outcome"
   trim_build "$dir"
 }
 
@@ -299,6 +342,173 @@ run_baseline() {
   run_test "$dir" "$test"
   judge "$dir" "$test" > "$dir/outcome"
   trim_build "$dir"
+}
+
+own_copy_of() {
+  [ -f "$own_copies" ] || return 0
+  awk -F'\t' -v id="$1" '$1 == id { print $2 }' "$own_copies"
+}
+
+# One copy of rtl/ per simulation build holds every row of that build that
+# plant.py can put behind a select. The copy is built once, with the input
+# files of its tests, and its status file then starts with "built", or with
+# "no-space" or "failed" and the reason.
+build_shared() {
+  local build=$1
+  shift
+  local dir="$out/shared/$build"
+  rm -rf "$dir"
+  prepare_tree "$dir"
+  : > "$dir/plant.tsv"
+
+  local ids=()
+  local tests=()
+  local id reason
+  for id in "$@"; do
+    reason=$(own_copy_of "$id")
+    if [ -n "$reason" ]; then
+      printf '%s\town\t\t%s\n' "$id" "$reason" >> "$dir/plant.tsv"
+    else
+      ids+=("$id")
+    fi
+    tests+=("$(field "$(row_of "$id")" 7)")
+  done
+  if ! python3 dv/mutants/plant.py --table "$table" --rtl "$dir/rtl" --report "$dir/plant.part" \
+    "${ids[@]}" > "$dir/plant.log" 2>&1; then
+    echo "failed plant.py stopped, see $dir/plant.log" > "$dir/status"
+    return
+  fi
+  cat "$dir/plant.part" >> "$dir/plant.tsv"
+  rm -f "$dir/plant.part"
+
+  local deps
+  deps=$(test_deps "$dir" $(printf '%s\n' "${tests[@]}" | sort -u))
+  sim_make "$dir" "build/sim/$build/build.ok" $deps > "$dir/make.log" 2>&1
+  local missing=""
+  local file
+  for file in "build/sim/$build/build.ok" $deps; do
+    [ -e "$dir/$file" ] || missing="$missing $file"
+  done
+  if [ -z "$missing" ]; then
+    echo "built $build" > "$dir/status"
+  elif out_of_space "$dir/make.log" "$dir/build/sim/$build/build.log"; then
+    echo "no-space the build of $build ran out of disk space, see $dir/build/sim/$build/build.log" > "$dir/status"
+  else
+    echo "failed the planted copy of $build did not make$missing, see $dir/make.log" > "$dir/status"
+  fi
+}
+
+# Run a test of the planted copy into DIR/test, with the select of ROW (0 for none)
+run_shared() {
+  local dir=$1
+  local build=$2
+  local test=$3
+  local number=$4
+  local shared="$out/shared/$build"
+  local keep=()
+  local file
+  for file in "build/sim/$build/build.ok" $(test_deps "$shared" "$test"); do
+    keep+=(-o "$file")
+  done
+  local select=()
+  [ "$number" -gt 0 ] && select=(SIM_EXTRA_PLUSARGS="+EB_MUTANT_ROW=$number")
+  sim_make "$shared" "${keep[@]}" SIM_RESULT_DIR="$dir/test" "${select[@]}" "$dir/test/$test/result" \
+    > "$dir/make.log" 2>&1
+}
+
+# A row on the planted copy of its build. A row that plant.py left out, and
+# every row of a copy that did not build for another reason than a full
+# disk, goes to a copy of its own instead.
+run_row() {
+  local id=$1
+  local build=$2
+  local dir="$out/$id"
+  local shared="$out/shared/$build"
+  local row
+  row=$(row_of "$id")
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  if [ -z "$row" ]; then
+    echo "error no row $id in $table" > "$dir/outcome"
+    return
+  fi
+  local status placed
+  status=$(head -n 1 "$shared/status" 2> /dev/null)
+  placed=$(awk -F'\t' -v id="$id" '$1 == id' "$shared/plant.tsv" 2> /dev/null)
+  case "${status%% *}" in
+    built) ;;
+    no-space)
+      echo "error ${status#* }" > "$dir/outcome"
+      return
+      ;;
+    *)
+      run_mutant "$id"
+      return
+      ;;
+  esac
+  case "$(field "$placed" 2)" in
+    shared) ;;
+    not-applicable)
+      echo "not-applicable $(field "$placed" 4)" > "$dir/outcome"
+      return
+      ;;
+    *)
+      run_mutant "$id"
+      return
+      ;;
+  esac
+
+  local file line old new test planted
+  file=$(field "$row" 2)
+  line=$(field "$row" 3)
+  old=$(field "$row" 4)
+  new=$(field "$row" 5)
+  test=$(field "$row" 7)
+  planted=$(field "$placed" 3)
+  local moved=""
+  if [ "$planted" != "$line" ]; then
+    moved=" (line moved to $planted)"
+  fi
+
+  run_shared "$dir" "$build" "$test" $((10#${id#m}))
+  local result
+  result=$(judge "$dir" "$test" "$dir/test" "$shared/build/sim")
+  if [ "${result%% *}" = passed ]; then
+    cp -r rtl "$dir/gold"
+    cp -r rtl "$dir/rtl"
+    plant "$dir" "$file" "$line" "$old" "$new" > /dev/null
+  fi
+  echo "$(verdict "$dir" "$id" "$result")$moved" > "$dir/outcome"
+}
+
+run_baseline_shared() {
+  local test=$1
+  local build=$2
+  local dir="$out/baseline/$test"
+  local shared="$out/shared/$build"
+  local status
+  status=$(head -n 1 "$shared/status" 2> /dev/null)
+  case "${status%% *}" in
+    built)
+      rm -rf "$dir"
+      mkdir -p "$dir"
+      run_shared "$dir" "$build" "$test" 0
+      judge "$dir" "$test" "$dir/test" "$shared/build/sim" > "$dir/outcome"
+      ;;
+    no-space)
+      mkdir -p "$dir"
+      echo "error ${status#* }" > "$dir/outcome"
+      ;;
+    *) run_baseline "$test" ;;
+  esac
+}
+
+# Once every row of a build has its outcome, its copy goes, and the logs stay.
+clean_shared() {
+  local dir="$out/shared/$1"
+  rm -rf "$dir/rtl"
+  [ -d "$dir/build" ] && find "$dir/build" -type f ! -name '*.log' -delete
+  return 0
 }
 
 waiver_of() {
@@ -354,17 +564,23 @@ summary() {
   if [ -n "$started" ] && [ -e "$started" ] && [ -n "$last" ]; then
     echo "mutants: last result $((${last%.*} - $(stat -c %Y "$started"))) s after the checks started"
   fi
-  echo "mutants: CPU $(cat "$out"/m*/cpu 2> /dev/null | awk '{ total += $1 } END { printf "%.1f", total }') s in the rows and $(cat "$out"/baseline/*/cpu 2> /dev/null | awk '{ total += $1 } END { printf "%.1f", total }') s in the unchanged copies"
+  echo "mutants: CPU $(cat "$out"/m*/cpu 2> /dev/null | awk '{ total += $1 } END { printf "%.1f", total }') s in the rows and $(cat "$out"/baseline/*/cpu "$out"/shared/*/cpu 2> /dev/null | awk '{ total += $1 } END { printf "%.1f", total }') s in the unchanged copies"
   echo "mutants: $passed passed, $failed failed"
   [ "$failed" -eq 0 ]
 }
 
 case "${1:-}" in
+  build)
+    shift
+    build_shared "$@"
+    ;;
+  row) run_row "$2" "$3" ;;
   mutant) run_mutant "$2" ;;
-  baseline) run_baseline "$2" ;;
+  baseline) run_baseline_shared "$2" "$3" ;;
+  clean) clean_shared "$2" ;;
   summary) summary ;;
   *)
-    echo "usage: run.sh mutant ID | baseline TEST | summary" >&2
+    echo "usage: run.sh build BUILD ID... | row ID BUILD | mutant ID | baseline TEST BUILD | clean BUILD | summary" >&2
     exit 2
     ;;
 esac
