@@ -832,13 +832,32 @@ Mutants
 
 ``make mutants`` checks that the tests catch deliberate faults. Each row of
 ``dv/mutants/mutants.tsv`` is a one-line change to an RTL file, given as old
-and new text with the test that must catch it. ``dv/mutants/run.sh`` plants one
-row at a time in a copy of ``rtl/`` under the build folder, never in the
-product, and runs the row's test on that copy. A row passes when its test fails
-there and passes on an unchanged copy, or when the mutant is proved equal to
-the original. A survivor gets a sharper test or such a proof, and at most two
-rows in the whole table may be waived, each with its reason in
+and new text with the test that must catch it. A row passes when its test
+fails with the change and passes without it, or when the mutant is proved
+equal to the original. A survivor gets a sharper test or such a proof, and at
+most two rows in the whole table may be waived, each with its reason in
 ``dv/mutants/waivers.tsv``.
+
+The rows are planted in copies of ``rtl/`` under the build folder, never in
+the product. ``dv/mutants/plant.py`` puts every row of one simulation build
+into a single copy, each behind a select that the run sets with the plusarg
+``+EB_MUTANT_ROW=N`` (N is the number of the row's id, so m115 is 115). A
+changed condition becomes ``if ((eb_mutant_row == 115) ? |(NEW) : |(OLD))``, a
+procedural assignment becomes an ``if``/``else`` of the two whole statements,
+and a continuous assignment becomes a ternary of the two right-hand sides.
+The reduction OR and the two statements keep every expression at the width it
+has in the RTL. A ternary does not, because both arms take the wider width, so
+a continuous assignment with a right shift, a division, a power or a signed
+operand is left out. That testbench is then built once, each row is one run of
+it, and the unchanged run of each test is the same build with no select. A row
+that plant.py cannot place, or that ``dv/mutants/own_copy.tsv`` names with a
+reason, gets a copy of its own with just its line changed, built for it alone.
+So does every row of a build whose planted copy fails to build for any reason
+but a full disk. A build that runs out of disk space is an error for each of
+its rows, never a kill. A survivor is proved on a small folder of its own that
+holds the original ``rtl/`` and the copy with the single line changed, because
+the proofs read only the RTL. Once every row of a build has its outcome, the
+copy and its compiled model are deleted and the logs stay.
 
 ``dv/mutants/draw.py`` draws the lines with ``shuf`` from a seed of its own for
 each draw, half of them in control logic, and gives every unit of the draw at
