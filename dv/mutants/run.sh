@@ -381,8 +381,12 @@ build_shared() {
   cat "$dir/plant.part" >> "$dir/plant.tsv"
   rm -f "$dir/plant.part"
 
-  local deps
-  deps=$(test_deps "$dir" $(printf '%s\n' "${tests[@]}" | sort -u))
+  local deps=""
+  local test
+  for test in $(printf '%s\n' "${tests[@]}" | sort -u); do
+    test_deps "$dir" "$test" > "$dir/deps.$test"
+    deps="$deps $(cat "$dir/deps.$test")"
+  done
   sim_make "$dir" "build/sim/$build/build.ok" $deps > "$dir/make.log" 2>&1
   local missing=""
   local file
@@ -390,6 +394,9 @@ build_shared() {
     [ -e "$dir/$file" ] || missing="$missing $file"
   done
   if [ -z "$missing" ]; then
+    # The runs need only the simulator, and the objects would hold 150 to 300 MB
+    # of disk for every build until its last row is done.
+    find "$dir/build/sim/$build" -type f ! -name sim ! -name build.ok ! -name cpu ! -name '*.log' -delete
     echo "built $build" > "$dir/status"
   elif out_of_space "$dir/make.log" "$dir/build/sim/$build/build.log"; then
     echo "no-space the build of $build ran out of disk space, see $dir/build/sim/$build/build.log" > "$dir/status"
@@ -407,7 +414,7 @@ run_shared() {
   local shared="$out/shared/$build"
   local keep=()
   local file
-  for file in "build/sim/$build/build.ok" $(test_deps "$shared" "$test"); do
+  for file in "build/sim/$build/build.ok" $(cat "$shared/deps.$test" 2> /dev/null); do
     keep+=(-o "$file")
   done
   local select=()
