@@ -22,7 +22,7 @@ MUTANT_BASELINES := $(foreach test,$(MUTANT_TESTS),$(MUTANT_DIR)/baseline/$(test
 # goal. From an empty compiler cache the small build took 117 s against 165 s
 # at -O1, and its 13 runs lose about as much as that saves (sets_random_small
 # runs 19 s instead of 3 s). The cluster testbench is the exception: at -O1 it
-# built in 41 s against 36 s and ran in 0.4 s against 3.8 s, and it has 25 rows.
+# built in 41 s against 36 s and ran in 0.4 s against 3.7 s, and it has 25 rows.
 MUTANT_QUICK_TOPS = $(filter-out eb_cluster_tb,$(SIM_QUICK_TOPS)) tb
 
 MUTANT_ENV = MUTANT_DIR=$(MUTANT_DIR) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) MUTANT_QUICK_TOPS='$(MUTANT_QUICK_TOPS)'

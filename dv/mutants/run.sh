@@ -36,8 +36,7 @@ field() {
 prepare_tree() {
   local dir=$1
   rm -rf "$dir"
-  mkdir -p "$dir"
-  cp -r rtl "$dir/rtl"
+  mkdir -p "$dir" && cp -r rtl "$dir/rtl" || return 1
   local entry
   for entry in * .[!.]*; do
     case "$entry" in
@@ -317,8 +316,14 @@ run_mutant() {
   new=$(field "$row" 5)
   test=$(field "$row" 7)
 
-  prepare_tree "$dir"
-  cp -r "$dir/rtl" "$dir/gold"
+  # A copy cut short by a full disk would make its line look gone.
+  if ! { prepare_tree "$dir" && cp -r "$dir/rtl" "$dir/gold"; } 2> "$dir.copy.log"; then
+    mkdir -p "$dir"
+    echo "error the copy of rtl/ could not be made: $(head -n 1 "$dir.copy.log")" > "$dir/outcome"
+    rm -f "$dir.copy.log"
+    return
+  fi
+  rm -f "$dir.copy.log"
   local planted
   if ! planted=$(plant "$dir" "$file" "$line" "$old" "$new"); then
     echo "$planted" > "$dir/outcome"
@@ -352,13 +357,21 @@ own_copy_of() {
 # One copy of rtl/ per simulation build holds every row of that build that
 # plant.py can put behind a select. The copy is built once, with the input
 # files of its tests, and its status file then starts with "built", or with
-# "no-space" or "failed" and the reason.
+# "error" or "failed" and the reason. A failed copy sends its rows to copies of
+# their own, and an error (a full disk) is an error for every row.
 build_shared() {
   local build=$1
   shift
   local dir="$out/shared/$build"
   rm -rf "$dir"
-  prepare_tree "$dir"
+  mkdir -p "$out/shared"
+  if ! prepare_tree "$dir" 2> "$out/shared/$build.copy.log"; then
+    mkdir -p "$dir"
+    echo "error the copy of rtl/ for $build could not be made: $(head -n 1 "$out/shared/$build.copy.log")" \
+      > "$dir/status"
+    return
+  fi
+  rm -f "$out/shared/$build.copy.log"
   : > "$dir/plant.tsv"
 
   local ids=()
@@ -375,7 +388,11 @@ build_shared() {
   done
   if ! python3 dv/mutants/plant.py --table "$table" --rtl "$dir/rtl" --report "$dir/plant.part" \
     "${ids[@]}" > "$dir/plant.log" 2>&1; then
-    echo "failed plant.py stopped, see $dir/plant.log" > "$dir/status"
+    if out_of_space "$dir/plant.log"; then
+      echo "error plant.py ran out of disk space, see $dir/plant.log" > "$dir/status"
+    else
+      echo "failed plant.py stopped, see $dir/plant.log" > "$dir/status"
+    fi
     return
   fi
   cat "$dir/plant.part" >> "$dir/plant.tsv"
@@ -399,7 +416,7 @@ build_shared() {
     find "$dir/build/sim/$build" -type f ! -name sim ! -name build.ok ! -name cpu ! -name '*.log' -delete
     echo "built $build" > "$dir/status"
   elif out_of_space "$dir/make.log" "$dir/build/sim/$build/build.log"; then
-    echo "no-space the build of $build ran out of disk space, see $dir/build/sim/$build/build.log" > "$dir/status"
+    echo "error the build of $build ran out of disk space, see $dir/build/sim/$build/build.log" > "$dir/status"
   else
     echo "failed the planted copy of $build did not make$missing, see $dir/make.log" > "$dir/status"
   fi
@@ -444,7 +461,7 @@ run_row() {
   placed=$(awk -F'\t' -v id="$id" '$1 == id' "$shared/plant.tsv" 2> /dev/null)
   case "${status%% *}" in
     built) ;;
-    no-space)
+    error)
       echo "error ${status#* }" > "$dir/outcome"
       return
       ;;
@@ -502,7 +519,7 @@ run_baseline_shared() {
       run_shared "$dir" "$build" "$test" 0
       judge "$dir" "$test" "$dir/test" "$shared/build/sim" > "$dir/outcome"
       ;;
-    no-space)
+    error)
       mkdir -p "$dir"
       echo "error ${status#* }" > "$dir/outcome"
       ;;
