@@ -947,6 +947,112 @@ and the fourth mutant draw were added. The run before that one stopped after
 compiled model; ``dv/mutants/run.sh`` now deletes those files once a row's
 outcome is written.
 
+Mutant rows on one build per testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Until this change every mutant row built the whole testbench of its test on a
+copy of ``rtl/`` of its own, and 22 unchanged copies built the same
+testbenches again. The 171 rows name only 23 tests on 20 simulation builds.
+The runner now plants every row of a build in one copy behind a run-time
+select (see the verification plan, Mutants), builds that copy once, and runs
+each row and each unchanged test as one run of it. All 171 rows of the table
+fit behind a select, so ``dv/mutants/own_copy.tsv`` lists none, and the old
+path of a copy per row is left for rows that do not fit.
+
+Both runners were measured on the mutant goal alone, each on a clean clone
+with an empty ``HOME`` and so an empty compiler cache, with four job slots:
+
+.. code-block:: sh
+
+   git clone -q /work/wt/mutants /work/runs/new-mutants
+   mkdir -p /work/runs/emptyhome-new
+   HOME=/work/runs/emptyhome-new JOBS=4 /work/runs/measure.sh \
+     /work/runs/new-mutants new-mutants -- make mutants JOBS=4
+
+``measure.sh`` times the command with ``/usr/bin/time`` and samples the size
+of ``build/`` with ``du`` every 20 s. The old runner ran on commit 1375706 and
+the new one on commit 53bef7b, at the same time on this 8-core machine, which
+other work kept at a load of about 20. Both goals passed all 171 rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runner
+     - Wall time
+     - Processor time (user + system)
+     - Peak size of ``build/``
+     - Summary of the goal
+   * - a copy per row (1375706)
+     - 3,030 s
+     - 4,542 s (3,894 + 648)
+     - 3.15 GB
+     - 3,982 s in the rows, 556 s in the unchanged copies
+   * - a copy per build (53bef7b)
+     - 2,144 s
+     - 2,161 s (2,029 + 132)
+     - 3.66 GB
+     - 1,457 s in the rows, 697 s in the builds and unchanged runs
+
+The new runner took 48 % of the processor time of the old one. Most of what is
+left is the equivalence proofs, which are the same work as before. The 11
+proved rows took 1,068 s (983 s before), m77 alone 472 s. The 158 killed rows
+took 375 s against 2,975 s, and the 20 builds took 616 s. The peak disk was
+larger because every planted build kept its objects until its last row was
+done, while the old runner deleted a row's objects as soon as its outcome was
+written. The runner now deletes the objects once a build is done and keeps
+only the simulator, which is 1.4 MB for the cluster testbench against 162 MB
+for its whole build folder.
+
+Every row got the same verdict from the same test in both runs: 158 killed,
+11 proved equivalent (one by eqy, three by a miter proof from reset, seven by
+a miter proof on the wider top of ``scopes.tsv``) and two waived (m19, m65).
+All 23 unchanged runs passed in both. The first line of the outcome was the
+same text in 169 rows. In m170 and m171 the same checker of ``cluster``
+failed at the same time (513 ns) in another instance of its generate loop,
+``g_column[2].g_slot[2]`` against ``g_column[0].g_slot[1]``. Several
+instances fail in that cycle, and the planted code presumably changes the
+order in which the simulator evaluates them.
+
+With one build per test, the optimization level of a build was weighed again.
+Each testbench was built from an empty cache on one thread, and its test was
+run three times through make (processor time, the mean of the three runs):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Rows
+     - Build at -O0 / -O1
+     - Run at -O0 / -O1
+   * - ``cluster``
+     - 25
+     - 36 s / 41 s
+     - 3.7 s / 0.4 s
+   * - ``tb_small`` (``sets_random_small``)
+     - 9
+     - 117 s / 165 s
+     - 18.6 s / 3.1 s
+   * - ``fir``
+     - 7
+     - 42 s / 57 s
+     - 5.8 s / 4.0 s
+   * - ``satdecide``
+     - 9
+     - 34 s / 41 s
+     - 2.0 s / 0.6 s
+   * - ``spy``
+     - 6
+     - 27 s / 30 s
+     - 0.8 s / 0.4 s
+   * - ``subtime``
+     - 12
+     - 25 s / 27 s
+     - 0.3 s / 0.2 s
+
+Only ``cluster`` gains clearly, so its copy is now compiled at ``-O1`` and the
+others keep ``-O0``. Most rows of the small build stop within a few seconds,
+so its faster runs would not pay for the longer build.
+
 Implementation
 --------------
 
