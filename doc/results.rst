@@ -971,8 +971,11 @@ with an empty ``HOME`` and so an empty compiler cache, with four job slots:
 
 ``measure.sh`` times the command with ``/usr/bin/time`` and samples the size
 of ``build/`` with ``du`` every 20 s. The old runner ran on commit 1375706 and
-the new one on commit 53bef7b, at the same time on this 8-core machine, which
-other work kept at a load of about 20. Both goals passed all 171 rows.
+the first version of the new one on commit 53bef7b, at the same time on this
+8-core machine, which other work kept at a load of about 20. Commit 3a96296,
+which trims each build to its simulator and compiles the cluster copy at
+``-O1`` (see below), ran in the same way after both had ended, at a load of 3
+to 12. Every run passed all 171 rows.
 
 .. list-table::
    :header-rows: 1
@@ -992,22 +995,32 @@ other work kept at a load of about 20. Both goals passed all 171 rows.
      - 2,161 s (2,029 + 132)
      - 3.66 GB
      - 1,457 s in the rows, 697 s in the builds and unchanged runs
+   * - a copy per build, trimmed (3a96296), lighter load
+     - 703 s
+     - 1,870 s (1,725 + 145)
+     - 1.29 GB
+     - 1,206 s in the rows, 659 s in the builds and unchanged runs
 
-The new runner took 48 % of the processor time of the old one. Most of what is
-left is the equivalence proofs, which are the same work as before. The 11
-proved rows took 1,068 s (983 s before), m77 alone 472 s. The 158 killed rows
-took 375 s against 2,975 s, and the 20 builds took 616 s. The peak disk was
-larger because every planted build kept its objects until its last row was
-done, while the old runner deleted a row's objects as soon as its outcome was
-written. The runner now deletes the objects once a build is done and keeps
-only the simulator, which is 1.4 MB for the cluster testbench against 162 MB
-for its whole build folder.
+Run side by side under the same load, the new runner took 48 % of the
+processor time of the old one. Most of what is left is the equivalence
+proofs, which are the same work as before. The 11 proved rows took 1,068 s
+(983 s in the old run), m77 alone 472 s. The 158 killed rows took 375 s
+against 2,975 s, and the 20 builds took 616 s. The first version had the
+larger peak disk, because every planted build kept its objects until its last
+row was done, while the old runner deleted the objects of a row as soon as its
+outcome was written. The runner now deletes the objects once a build is done
+and keeps only the simulator, which is 1.4 MB for the cluster testbench
+against 162 MB for its whole build folder. In the run of 3a96296 the killed
+rows took 269 s, the proved rows 922 s and the builds 594 s. Its lighter load
+makes its figures smaller than they would be beside the old runner, so they
+are not compared with the 4,542 s.
 
-Every row got the same verdict from the same test in both runs: 158 killed,
+In each of the runs of the new runner, every row got the same verdict from
+the same test as in the old run: 158 killed,
 11 proved equivalent (one by eqy, three by a miter proof from reset, seven by
 a miter proof on the wider top of ``scopes.tsv``) and two waived (m19, m65).
-All 23 unchanged runs passed in both. The first line of the outcome was the
-same text in 169 rows. In m170 and m171 the same checker of ``cluster``
+All 23 unchanged runs passed in every run. The first line of the outcome was
+the same text as in the old run in 169 rows. In m170 and m171 the same checker of ``cluster``
 failed at the same time (513 ns) in another instance of its generate loop,
 ``g_column[2].g_slot[2]`` against ``g_column[0].g_slot[1]``. Several
 instances fail in that cycle, and the planted code presumably changes the
@@ -1052,6 +1065,15 @@ run three times through make (processor time, the mean of the three runs):
 Only ``cluster`` gains clearly, so its copy is now compiled at ``-O1`` and the
 others keep ``-O0``. Most rows of the small build stop within a few seconds,
 so its faster runs would not pay for the longer build.
+
+The fallbacks were tried by hand on ``crc16_step``. A row listed in
+``own_copy.tsv`` ran on a copy of its own and was killed as before. A row
+changed to text that does not compile made its planted build fail, so that row
+went to a copy of its own and was reported as not applicable because it does
+not build, and the unchanged run went to a clean copy and passed. A full disk
+was not simulated, and neither a whole CI run nor a run on two cores was made.
+The last change to the runner (7de202c) touches only its handling of a copy
+that cannot be made and ran only in that trial.
 
 Implementation
 --------------
@@ -2591,7 +2613,10 @@ Known issues
        Verification runs, CI run time) and no third. The largest remaining
        item is the rebuild of a testbench for every mutant row. In that run
        row m173 did not build because the disk had filled (the mutant copies
-       took 36 GB), and it was killed when run again alone.
+       took 36 GB), and it was killed when run again alone. The mutant rows
+       now share one build per testbench (see Run times, Mutant rows on one
+       build per testbench), which halved the processor time of the mutant
+       goal run alone. No whole CI run has been made since.
    * - CI run time
      - The quiet ``.ci/run`` of release 1.3 took 2,103 s (35 min 3 s) on an
        8-core machine, past the half hour that the requirements aim at. The
