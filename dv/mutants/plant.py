@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Plant the mutant rows of one build in a copy of rtl/, each behind its own row select.
-
-A row is selected at run time with +EB_MUTANT_ROW=N, where N is the number of
-its id (m115 is 115), and no plusarg selects none, so the copy then behaves
-like rtl/. A row whose line does not take one of the forms below is reported
-as "own" and runs on a copy of its own.
-"""
+"""Plant mutant rows in a copy of rtl/, each behind the select +EB_MUTANT_ROW=N of its id."""
 
 import argparse
 import csv
