@@ -847,9 +847,10 @@ procedural assignment becomes an ``if``/``else`` of the two whole statements,
 and a continuous assignment becomes a ternary of the two right-hand sides.
 The reduction OR and the two statements keep every expression at the width it
 has in the RTL. A ternary does not, because both arms take the wider width, so
-a continuous assignment with a right shift, a division or remainder, a power or a signed
-operand is left out. That testbench is then built once, each row is one run of
-it, and the unchanged run of each test is the same build with no select. A row
+a continuous assignment with a right shift, a division or remainder, a power
+or a signed operand is left out. That testbench is then built once, each row
+is one run of it, and the unchanged run of each test is the same build with no
+select. A row
 that plant.py cannot place, or that ``dv/mutants/own_copy.tsv`` names with a
 reason, gets a copy of its own with just its line changed, built for it alone.
 So does every row of a build whose planted copy fails to build for any reason
