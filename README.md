@@ -117,7 +117,9 @@ count, `make test-second` runs the top-level tests of the small build again in
 the second simulator from a random initial state, and `make elab` checks the whole design with the synthesis elaboration
 rules (no latches, loops, undriven or multiply driven nets). `make coverage`
 measures line and branch coverage of the RTL, `make formal` runs the
-SymbiYosys proofs and `make mutants` the mutation runs. Goals given together
+SymbiYosys proofs and `make mutants` the mutation runs, which plant every row
+of a testbench behind a run-time select in one copy of `rtl/` and build that
+testbench once for all its rows. Goals given together
 run their checks side by side in one pool of `JOBS` job slots (every core
 unless set), the longest first, and each goal then prints its own summary.
 Simulation builds compile through ccache where it is installed. Outside CI, `make
