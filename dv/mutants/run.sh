@@ -51,7 +51,10 @@ sim_make() {
   shift
   local quick=()
   [ -n "$quick_tops" ] && quick=(SIM_QUICK_TOPS="$quick_tops")
-  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+  # The goals that run beside this one reach us through the environment, and
+  # with coverage among them a copy would build instrumented testbenches that
+  # write their coverage where the row runs do not look.
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u CHECKS_TOGETHER \
     make -C "$dir" --no-print-directory BUILD=build SIM_TIMEOUT="$timeout_seconds" \
     SIM_BUILD_JOBS="$build_jobs" "${quick[@]}" "$@"
 }
@@ -66,7 +69,7 @@ run_test() {
 test_deps() {
   local dir=$1
   shift
-  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$dir" --no-print-directory -s BUILD=build \
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u CHECKS_TOGETHER make -C "$dir" --no-print-directory -s BUILD=build \
     --eval="print-deps: ; @echo \$(foreach test,$*,\$(test.\$(test).deps))" print-deps 2> /dev/null
 }
 
