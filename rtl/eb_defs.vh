@@ -260,6 +260,7 @@
 `define EB_COMP_FIRST_W 14
 `define EB_COMP_CODE_W 140
 `define EB_COMP_LENGTH_W 8
+`define EB_COMP_STAGES 9
 
 // AXI responses
 `define EB_RESP_OKAY 2'b00
