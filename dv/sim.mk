@@ -36,7 +36,7 @@ SIM_FLAGS += --output-groups $(SIM_OUTPUT_GROUPS)
 SIM_QUICK_OPT ?= -O0
 SIM_QUICK_TOPS ?= eb_ram_1r1w_tb eb_ram_1p_tb eb_crc16_step_tb eb_ped_tb eb_satdecide_tb eb_fir_tb \
   eb_align_tb eb_bunch_ped_tb eb_frame_tb eb_bunch_learn_tb eb_spy_tb eb_top_smoke_tb eb_subtime_tb \
-  eb_cluster_tb
+  eb_cluster_tb eb_comp_tb
 sim_opt = $(if $(filter $(build.$(1).top),$(SIM_QUICK_TOPS)),$(SIM_QUICK_OPT),$(2))
 
 # C++ compiles go through ccache where it is installed. Most of a build is

@@ -77,6 +77,7 @@ $(call sim_test, readout_q4, readout_q4)
 $(call sim_build, readout_small, eb_readout_tb, dv/unit/readout/eb_readout_tb.f, -GNUM_SLICES=4)
 $(call sim_test, readout_small, readout_small)
 $(call unit_test, spy, eb_spy_tb, dv/unit/spy/eb_spy_tb.f)
+$(call unit_test, comp, eb_comp_tb, dv/unit/comp/eb_comp_tb.f)
 $(call sim_test_fails, spy_lost_write, spy, +plant_lost_write, PLAYBACK_DATA write while an earlier one is held)
 
 # top-level testbench with the reference model

@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/eb_comp_encoder.v
+rtl/eb_comp_pack.v
+dv/unit/comp/eb_comp_tb.sv
