@@ -1,14 +1,11 @@
 `include "eb_defs.vh"
 
-// Record encoder of compressed readout events. Every record is coded with the
+// Record encoder of compressed readout events. Each record is coded with the
 // Rice option (k = 0 to 13) or the verbatim form that gives the shortest
-// string, the lowest option on a tie. We make the length of all fifteen
-// options at once from sums of the shifted zigzag differences and take the
-// shortest by a tree over two stages. Once the option is known, every field
-// ends at an offset given by prefix sums of the field lengths, and each one is
-// shifted to its end in two steps (low four bits, then multiples of 16) and
-// ORed into the code. The pipeline is EB_COMP_STAGES deep and moves only when
-// advance is high.
+// string, the lowest option on a tie, found from the lengths of all fifteen
+// options by a compare tree over two stages. The fields of the chosen option
+// are then shifted to end offsets from prefix sums of their lengths, in two
+// steps, and ORed into the code. Every stage moves only when advance is high.
 module eb_comp_encoder (
     input wire clk,
     input wire rst_n,
@@ -65,7 +62,6 @@ module eb_comp_encoder (
   genvar k;
   integer n;
 
-  // ---------------------------------------------------------------------------
   // stage 1: halfwords, differences and zigzag mapping
 
   wire [HALF_W-1:0] in_half[0:HALVES-1];
@@ -143,7 +139,6 @@ module eb_comp_encoder (
     end
   end
 
-  // ---------------------------------------------------------------------------
   // stage 2: half sums of the shifted values, fixed length of each option
 
   wire diff_flag = |diff_flags_reg;
@@ -222,7 +217,6 @@ module eb_comp_encoder (
     end
   end
 
-  // ---------------------------------------------------------------------------
   // stage 3: length of every option
 
   reg len_valid_reg;
@@ -275,7 +269,6 @@ module eb_comp_encoder (
     end
   end
 
-  // ---------------------------------------------------------------------------
   // stages 4 and 5: shortest option, the left one on a tie
 
   function [CANDIDATE_W-1:0] shorter;
@@ -387,7 +380,6 @@ module eb_comp_encoder (
     end
   end
 
-  // ---------------------------------------------------------------------------
   // stage 6: fields of the chosen option
 
   wire pick_verbatim = (pick_option_reg == VERBATIM);
@@ -404,11 +396,11 @@ module eb_comp_encoder (
   reg [TRAILER_W-1:0] field_trailer_reg;
   reg [VALUE_W-1:0] field_value_reg[1:DIFFS];
   reg [LEN_W-1:0] field_unary_reg[1:DIFFS];
-  reg [LEN_W-1:0] field_start_reg[1:DIFFS];
+  reg [LEN_W-1:0] field_base_reg[1:DIFFS];
 
-  // The chosen record is at most 140 bits, so every unary run of a Rice
-  // winner is below 128 and fits the field counters. The runs of the other
-  // options can be far longer but are never placed.
+  // Runs are kept to eight bits. The chosen record is at most 140 bits, so
+  // the runs of a Rice winner are short, and the far longer runs of the other
+  // options are never placed.
   wire [VALUE_W-1:0] pick_low_mask = ~({VALUE_W{1'b1}} << pick_option_reg);
   wire [VALUE_W-1:0] pick_stop_bit = {{(VALUE_W - 1) {1'b0}}, 1'b1} << pick_option_reg;
 
@@ -421,13 +413,13 @@ module eb_comp_encoder (
       wire [ZIG_W-1:0] unary = pick_m_reg[i] >> pick_option_reg;
       /* verilator lint_on UNUSEDSIGNAL */
       wire [VALUE_W-1:0] value = (pick_low_mask & pick_m_reg[i][VALUE_W-1:0]) | pick_stop_bit;
-      wire [LEN_W-1:0] start = pick_head_len_reg + COUNT * pick_step;
+      wire [LEN_W-1:0] base = pick_head_len_reg + COUNT * pick_step;
 
       always @(posedge clk) begin
         if (advance) begin
           field_value_reg[i] <= used ? value : {VALUE_W{1'b0}};
           field_unary_reg[i] <= used ? unary[LEN_W-1:0] : {LEN_W{1'b0}};
-          field_start_reg[i] <= start;
+          field_base_reg[i]  <= base;
         end
       end
     end
@@ -449,7 +441,6 @@ module eb_comp_encoder (
     end
   end
 
-  // ---------------------------------------------------------------------------
   // stage 7: end offset of every difference code
 
   // prefix sums of the unary runs as a tree of three adder levels
@@ -460,12 +451,12 @@ module eb_comp_encoder (
 
   wire [LEN_W-1:0] field_end[1:DIFFS];
 
-  assign field_end[1] = field_start_reg[1] + field_unary_reg[1];
-  assign field_end[2] = field_start_reg[2] + run_12;
-  assign field_end[3] = (field_start_reg[3] + field_unary_reg[3]) + run_12;
-  assign field_end[4] = (field_start_reg[4] + run_34) + run_12;
-  assign field_end[5] = (field_start_reg[5] + field_unary_reg[5]) + run_1234;
-  assign field_end[6] = (field_start_reg[6] + run_56) + run_1234;
+  assign field_end[1] = field_base_reg[1] + field_unary_reg[1];
+  assign field_end[2] = field_base_reg[2] + run_12;
+  assign field_end[3] = (field_base_reg[3] + field_unary_reg[3]) + run_12;
+  assign field_end[4] = (field_base_reg[4] + run_34) + run_12;
+  assign field_end[5] = (field_base_reg[5] + field_unary_reg[5]) + run_1234;
+  assign field_end[6] = (field_base_reg[6] + run_56) + run_1234;
 
   reg end_valid_reg;
   reg [LEN_W-1:0] end_len_reg;
@@ -494,7 +485,6 @@ module eb_comp_encoder (
     end
   end
 
-  // ---------------------------------------------------------------------------
   // stage 8: shift by the low bits of the end offset
 
   reg near_valid_reg;
@@ -526,11 +516,10 @@ module eb_comp_encoder (
     end
   end
 
-  // ---------------------------------------------------------------------------
   // stage 9: shift by multiples of 16 and merge
 
   // A field that ends at offset e has its last bit at code bit 140 - e, which
-  // is where a right shift by e puts the bit just above the code.
+  // is where a right shift by e moves bit 140 of {value, 140 zeros}.
   localparam FAR_W = CODE_W + NEAR_W - STEP + 1;
   localparam TRAILER_FAR_W = CODE_W + TRAILER_NEAR_W - STEP + 1;
 
