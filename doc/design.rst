@@ -856,6 +856,160 @@ those of ``eb_sum``, because the frames after reset are not valid and carry a
 zero payload until a tag made after reset reaches offset 105, and by then the
 six stages hold elements again.
 
+Readout compression
+-------------------
+
+A compressed event reaches the port through two modules of its own. The record
+stage of ``eb_event_out`` hands each record to ``eb_comp_encoder``, which turns
+it into the bit string of its shortest option, and ``eb_comp_pack`` appends the
+strings to one bit stream and cuts it into 64-bit beats. Both keep one record
+per cycle in steady state. The encoder is a pipeline of
+``EB_COMP_STAGES`` = 9 stages that all move together when ``advance`` is high,
+and the packer stops that pipeline and the record stage through its registered
+``hold`` (``advance = !hold``). A record taken with ``advance`` high is at the
+encoder outputs after the ninth advance, counting the one that takes it.
+
+Encoder
+~~~~~~~
+
+.. list-table:: Stages of ``eb_comp_encoder``
+   :header-rows: 1
+
+   * - Stage
+     - Registers
+     - Work before the register
+   * - 1
+     - ``diff_``
+     - halfwords of the record, the six differences and their zigzag values
+       ``m`` (zero past ``W - 1``), the flag bits of the ``W`` samples, the
+       result word picked by ``W``, halfwords past the result word cleared
+   * - 2
+     - ``part_``
+     - for every ``k`` from 0 to 13, the sums of ``m >> k`` over differences
+       1 to 3 and 4 to 6, and the fixed part of the length,
+       ``8z + 20 + 2Wf + 16r + (W-1)(k+1)``; the verbatim length; the head
+       length ``8z + 19 + 2Wf``; the flag bit, flag bits and first sample as
+       one left-aligned field
+   * - 3
+     - ``len_``
+     - the length of each Rice option from the two sums and the fixed part,
+       held at 255 when it does not fit eight bits
+   * - 4
+     - ``group_``
+     - the shortest of options 0 to 3, 4 to 7, 8 to 11, and of 12, 13 and 15
+   * - 5
+     - ``pick_``
+     - the shortest of the four, the option and its length
+   * - 6
+     - ``field_``
+     - for each difference in use, the unary run ``q = m >> k`` and the value
+       ``2^k + (m mod 2^k)``; the end offset of code ``i`` without the runs,
+       ``H + i(k+1)``; the head
+       with the channel, the option and either the Rice fields or the
+       verbatim body, and the trailer (result bit and word)
+   * - 7
+     - ``end_``
+     - the end offset of each difference code, ``H + i(k+1)`` plus the sum of
+       the runs ``q[1]`` to ``q[i]``, by three levels of 8-bit adders
+   * - 8
+     - ``near_``
+     - each value and the trailer shifted right by the low four bits of its
+       end offset, within a field of 29 (32) bits
+   * - 9
+     - ``out_``
+     - each field shifted right by the multiple of 16 of its end offset and
+       ORed into the 140-bit code
+
+A length over 255 can never be the shortest, because the verbatim form is at
+most 140 bits, so the compares of stages 4 and 5 stay eight bits wide. Each
+compare keeps the left candidate unless the right one is strictly shorter, and
+the candidates sit in option order, so a tie goes to the lowest option.
+
+Once the option is known, the zeros of each unary run need no work: the code of
+a difference read as a number is ``2^k + (m mod 2^k)`` in ``q + k + 1`` bits,
+so we only place that value so that it ends at the end offset of the code, and
+the run is the zeros in front of it. A field that ends at offset ``e`` from the
+first bit has its last bit in code bit ``140 - e``, which is where a right
+shift by ``e`` of ``{value, 140 zero bits}`` puts it. The unary runs of the
+chosen option are short (at most 115 bits together) even where the length sums
+of the other options run to 18 bits, so stage 6 keeps eight bits of each run.
+The differences past ``W - 1``, and all of them for a verbatim record, get
+value 0 and run 0, so they add nothing to the code.
+
+Take the worked example of the interface (``W = 5``, zero suppression on,
+channel 37, samples 40, 42, 41, 41 and 45, result word 0). Stage 1 gives
+``m`` = 4, 1, 0 and 8. Stage 3 gives 45, 42, 43 and 45 bits for options 0 to 3
+and 108 for verbatim, and stage 5 picks option 1 with 42 bits. The head is 27
+bits long (channel, option, flag bit and first sample), the runs are 2, 0, 0
+and 4, and the end offsets without the runs are 29, 31, 33 and 35, so the
+codes end at offsets 31, 33, 35 and 41. The values 2, 3, 2 and 2 land there in
+two bits each, and the trailer, a single zero bit, ends at 42.
+
+Packer
+~~~~~~
+
+``eb_comp_pack`` holds a buffer of 204 bits, one beat plus the longest record,
+with the next bit to send in its top bit and zeros behind the fill. A code is
+taken when ``code_valid`` is high and ``hold`` is low, and it is ORed in behind
+the bits already held. A beat leaves from the top whenever 64 or more bits wait,
+or when ``flush`` is high and any bit waits, and the buffer then shifts up by
+64. Because the bits behind the fill are zero, the last beat of an event is
+padded with zeros without further work.
+
+``hold`` is a register, set when more than 64 bits wait after the current
+cycle. While it is low at most one beat waits, so a code of up to 140 bits
+always fits, and a code taken in the cycle that sends a beat goes to the top of
+the empty buffer. While it is high nothing enters, the encoder and the record
+stage stand still, and no record already inside the encoder can arrive at a
+full buffer. With the port stalled, the encoder and the record stage fill up
+and stop with 11 records inside (9 in the encoder, one in the record stage and
+one in the packer), and none is lost.
+
+.. list-table:: Packer with records of 100 bits and the FIFO always ready
+   :header-rows: 1
+
+   * - Cycle
+     - Bits held
+     - ``hold``
+     - Action
+   * - 0
+     - 0
+     - 0
+     - a code is taken
+   * - 1
+     - 100
+     - 1
+     - a beat leaves
+   * - 2
+     - 36
+     - 0
+     - a code is taken
+   * - 3
+     - 136
+     - 1
+     - a beat leaves
+   * - 4
+     - 72
+     - 1
+     - a beat leaves
+   * - 5
+     - 8
+     - 0
+     - a code is taken
+
+The integrator raises ``flush`` once the last code of the event has been taken
+and the encoder is empty (``out_busy`` low). The packer then sends what it
+holds, the last beat padded with zeros, and ``empty`` rises. A flush with an
+empty packer sends nothing. ``beat_ready`` must come from the registered state
+of the stream buffer, not from ``m_axis_tready``.
+
+The record inputs of the encoder should come straight from registers (the
+record stage's own registers, moved by the same ``advance``), because stage 1
+spends most of the period on the 14-bit subtract. In synthesis of each module
+alone at 1,667 ps on the slow corner both meet the clock, with the subtract of
+stage 1 and the end offsets of stage 7 as the longest paths of the encoder and
+the flush into the buffer shift as that of the packer.
+
 Reset
 -----
 
