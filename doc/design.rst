@@ -914,7 +914,7 @@ Encoder
    * - 8
      - ``near_``
      - each value and the trailer shifted right by the low four bits of its
-       end offset, within a field of 29 (32) bits
+       end offset, within a field of 29 bits (32 for the trailer)
    * - 9
      - ``out_``
      - each field shifted right by the multiple of 16 of its end offset and
@@ -931,7 +931,7 @@ so we only place that value so that it ends at the end offset of the code, and
 the run is the zeros in front of it. A field that ends at offset ``e`` from the
 first bit has its last bit in code bit ``140 - e``, which is where a right
 shift by ``e`` of ``{value, 140 zero bits}`` puts it. The unary runs of the
-chosen option are short (at most 115 bits together) even where the length sums
+chosen option are short (at most ``15W + 1``, so 106 bits together) even where the length sums
 of the other options run to 18 bits, so stage 6 keeps eight bits of each run.
 The differences past ``W - 1``, and all of them for a verbatim record, get
 value 0 and run 0, so they add nothing to the code.
