@@ -24,6 +24,7 @@ module eb_accept_queue #(
     input wire [    `EB_WINDOW_W-1:0] acc_pre,
     input wire [`EB_RO_LATENCY_W-1:0] acc_latency,
     input wire                        acc_zs,
+    input wire                        acc_compress,
 
     output wire item_valid,
     output wire item_is_run,
@@ -37,6 +38,7 @@ module eb_accept_queue #(
     output wire [    `EB_WINDOW_W-1:0] head_pre,
     output wire [`EB_RO_LATENCY_W-1:0] head_latency,
     output wire                        head_zs,
+    output wire                        head_compress,
     output wire                        head_accept_lost,
     output wire                        head_stale,
     input  wire                        queue_pop,
@@ -49,6 +51,7 @@ module eb_accept_queue #(
     output wire [    `EB_WINDOW_W-1:0] run_pre,
     output wire [`EB_RO_LATENCY_W-1:0] run_latency,
     output wire                        run_zs,
+    output wire                        run_compress,
     output wire                        run_accept_lost,
     input  wire                        run_pop,
 
@@ -68,7 +71,7 @@ module eb_accept_queue #(
   localparam ORDER_DEPTH = 1 << $clog2(QUEUE_DEPTH + RUN_DEPTH);
   localparam ORDER_PTR_W = $clog2(ORDER_DEPTH);
   localparam ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
-  localparam KEY_W = `EB_ECR_COUNT_W + 1 + 2 * `EB_WINDOW_W + `EB_RO_LATENCY_W + 1;
+  localparam KEY_W = `EB_ECR_COUNT_W + 1 + 2 * `EB_WINDOW_W + `EB_RO_LATENCY_W + 2;
   localparam integer QUEUE_LAST_INDEX = QUEUE_DEPTH - 1;
   localparam integer RUN_LAST_INDEX = RUN_DEPTH - 1;
   localparam integer ORDER_LAST_INDEX = ORDER_DEPTH - 1;
@@ -101,6 +104,7 @@ module eb_accept_queue #(
   reg [    `EB_WINDOW_W-1:0] acc_pre_reg;
   reg [`EB_RO_LATENCY_W-1:0] acc_latency_reg;
   reg                        acc_zs_reg;
+  reg                        acc_compress_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -120,6 +124,7 @@ module eb_accept_queue #(
     acc_pre_reg        <= acc_pre;
     acc_latency_reg    <= acc_latency;
     acc_zs_reg         <= acc_zs;
+    acc_compress_reg   <= acc_compress;
   end
 
   // queue storage
@@ -132,6 +137,7 @@ module eb_accept_queue #(
   reg [`EB_WINDOW_W-1:0] queue_pre_mem[0:QUEUE_DEPTH-1];
   reg [`EB_RO_LATENCY_W-1:0] queue_latency_mem[0:QUEUE_DEPTH-1];
   reg [QUEUE_DEPTH-1:0] queue_zs_mem;
+  reg [QUEUE_DEPTH-1:0] queue_compress_mem;
   reg [QUEUE_DEPTH-1:0] queue_accept_lost_mem;
   reg [1:0] queue_epoch_reg[0:QUEUE_DEPTH-1];
 
@@ -148,6 +154,7 @@ module eb_accept_queue #(
   reg [`EB_WINDOW_W-1:0] run_pre_mem[0:RUN_DEPTH-1];
   reg [`EB_RO_LATENCY_W-1:0] run_latency_mem[0:RUN_DEPTH-1];
   reg [RUN_DEPTH-1:0] run_zs_mem;
+  reg [RUN_DEPTH-1:0] run_compress_mem;
   reg [RUN_DEPTH-1:0] run_accept_lost_mem;
 
   reg [RUN_PTR_W-1:0] run_rd_ptr_reg;
@@ -170,7 +177,13 @@ module eb_accept_queue #(
 
   // admission
   wire [KEY_W-1:0] acc_key = {
-    acc_ecr_reg, acc_test_pulse_reg, acc_window_reg, acc_pre_reg, acc_latency_reg, acc_zs_reg
+    acc_ecr_reg,
+    acc_test_pulse_reg,
+    acc_window_reg,
+    acc_pre_reg,
+    acc_latency_reg,
+    acc_zs_reg,
+    acc_compress_reg
   };
   wire queue_has_room = (queue_count_reg != QUEUE_FULL);
   wire run_has_room = (run_fill_reg != RUN_FULL);
@@ -199,6 +212,7 @@ module eb_accept_queue #(
       queue_pre_mem[queue_wr_ptr_reg]         <= acc_pre_reg;
       queue_latency_mem[queue_wr_ptr_reg]     <= acc_latency_reg;
       queue_zs_mem[queue_wr_ptr_reg]          <= acc_zs_reg;
+      queue_compress_mem[queue_wr_ptr_reg]    <= acc_compress_reg;
       queue_accept_lost_mem[queue_wr_ptr_reg] <= lost_pending_reg;
     end
   end
@@ -247,6 +261,7 @@ module eb_accept_queue #(
       run_pre_mem[run_wr_ptr_reg]         <= acc_pre_reg;
       run_latency_mem[run_wr_ptr_reg]     <= acc_latency_reg;
       run_zs_mem[run_wr_ptr_reg]          <= acc_zs_reg;
+      run_compress_mem[run_wr_ptr_reg]    <= acc_compress_reg;
       run_accept_lost_mem[run_wr_ptr_reg] <= lost_pending_reg;
     end else if (admit_extend) begin
       run_count_mem[newest_ptr_reg] <= newest_count_reg + 1'b1;
@@ -359,6 +374,7 @@ module eb_accept_queue #(
   assign head_pre         = queue_pre_mem[queue_rd_ptr_reg];
   assign head_latency     = queue_latency_mem[queue_rd_ptr_reg];
   assign head_zs          = queue_zs_mem[queue_rd_ptr_reg];
+  assign head_compress    = queue_compress_mem[queue_rd_ptr_reg];
   assign head_accept_lost = queue_accept_lost_mem[queue_rd_ptr_reg];
   assign head_stale       = (queue_epoch_reg[queue_rd_ptr_reg] == EPOCH_STALE);
 
@@ -370,6 +386,7 @@ module eb_accept_queue #(
   assign run_pre          = run_pre_mem[run_rd_ptr_reg];
   assign run_latency      = run_latency_mem[run_rd_ptr_reg];
   assign run_zs           = run_zs_mem[run_rd_ptr_reg];
+  assign run_compress     = run_compress_mem[run_rd_ptr_reg];
   assign run_accept_lost  = run_accept_lost_mem[run_rd_ptr_reg];
 
   assign queue_count      = queue_count_reg;

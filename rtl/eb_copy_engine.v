@@ -30,6 +30,7 @@ module eb_copy_engine #(
     input  wire [    `EB_WINDOW_W-1:0] head_pre,
     input  wire [`EB_RO_LATENCY_W-1:0] head_latency,
     input  wire                        head_zs,
+    input  wire                        head_compress,
     input  wire                        head_accept_lost,
     input  wire                        head_stale,
     output wire                        queue_pop,
@@ -42,6 +43,7 @@ module eb_copy_engine #(
     input  wire [    `EB_WINDOW_W-1:0] run_pre,
     input  wire [`EB_RO_LATENCY_W-1:0] run_latency,
     input  wire                        run_zs,
+    input  wire                        run_compress,
     input  wire                        run_accept_lost,
     output wire                        run_pop,
 
@@ -77,6 +79,7 @@ module eb_copy_engine #(
     output wire [    `EB_WINDOW_W-1:0] desc_pre,
     output wire [`EB_RO_LATENCY_W-1:0] desc_latency,
     output wire                        desc_zs,
+    output wire                        desc_compress,
     output wire                        desc_accept_lost,
     output wire [ `EB_RUN_COUNT_W-1:0] desc_count,
     output wire [   DERAND_ADDR_W-1:0] desc_base
@@ -121,6 +124,7 @@ module eb_copy_engine #(
   reg [`EB_WINDOW_W-1:0] work_pre_reg;
   reg [`EB_RO_LATENCY_W-1:0] work_latency_reg;
   reg work_zs_reg;
+  reg work_compress_reg;
   reg work_accept_lost_reg;
   reg [`EB_RO_LATENCY_W:0] work_span_reg;
   reg [`EB_INDEX_W-1:0] work_central_reg;
@@ -222,6 +226,7 @@ module eb_copy_engine #(
       work_pre_reg <= head_pre;
       work_latency_reg <= head_latency;
       work_zs_reg <= head_zs;
+      work_compress_reg <= head_compress;
       work_accept_lost_reg <= head_accept_lost;
       work_span_reg        <= {1'b0, head_latency} + {{(`EB_RO_LATENCY_W - `EB_WINDOW_W + 1) {1'b0}}, head_pre};
       work_central_reg <= head_index - {{(`EB_INDEX_W - `EB_RO_LATENCY_W) {1'b0}}, head_latency};
@@ -350,6 +355,7 @@ module eb_copy_engine #(
   assign desc_pre         = take_run ? run_pre : work_pre_reg;
   assign desc_latency     = take_run ? run_latency : work_latency_reg;
   assign desc_zs          = take_run ? run_zs : work_zs_reg;
+  assign desc_compress    = take_run ? run_compress : work_compress_reg;
   assign desc_accept_lost = take_run ? run_accept_lost : work_accept_lost_reg;
   assign desc_count       = take_run ? run_count : {{(`EB_RUN_COUNT_W - 1) {1'b0}}, 1'b1};
   assign desc_base        = work_base_reg;

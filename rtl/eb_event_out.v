@@ -29,6 +29,7 @@ module eb_event_out #(
     input  wire [    `EB_WINDOW_W-1:0] desc_pre,
     input  wire [`EB_RO_LATENCY_W-1:0] desc_latency,
     input  wire                        desc_zs,
+    input  wire                        desc_compress,
     input  wire                        desc_accept_lost,
     input  wire [ `EB_RUN_COUNT_W-1:0] desc_count,
     input  wire [   DERAND_ADDR_W-1:0] desc_base,
@@ -95,6 +96,7 @@ module eb_event_out #(
   reg [`EB_WINDOW_W-1:0] desc_pre_mem[0:DESC_DEPTH-1];
   reg [`EB_RO_LATENCY_W-1:0] desc_latency_mem[0:DESC_DEPTH-1];
   reg [DESC_DEPTH-1:0] desc_zs_mem;
+  reg [DESC_DEPTH-1:0] desc_compress_mem;
   reg [DESC_DEPTH-1:0] desc_accept_lost_mem;
   reg [`EB_RUN_COUNT_W-1:0] desc_count_mem[0:DESC_DEPTH-1];
   reg [DERAND_ADDR_W-1:0] desc_base_mem[0:DESC_DEPTH-1];
@@ -118,6 +120,7 @@ module eb_event_out #(
   reg [`EB_WINDOW_W-1:0] cur_pre_reg;
   reg [`EB_RO_LATENCY_W-1:0] cur_latency_reg;
   reg cur_zs_reg;
+  reg cur_compress_reg;
   reg cur_accept_lost_reg;
   reg [`EB_RUN_COUNT_W-1:0] cur_remaining_reg;
   reg [15:0] beat_count_reg;
@@ -154,11 +157,23 @@ module eb_event_out #(
   reg rec_valid_reg;
   reg [143:0] rec_data_reg;
   reg [3:0] rec_length_reg;
+  reg [7:0] rec_count_reg;
 
   wire rec_ready;
-  wire pack_empty;
+  wire line_empty;
   wire pack_beat;
   wire beat_ready;
+
+  // compressed records
+  wire code_hold;
+  wire code_valid;
+  wire [`EB_COMP_CODE_W-1:0] code;
+  wire [`EB_COMP_LENGTH_W-1:0] code_length;
+  wire encoder_busy;
+  wire code_empty;
+  wire code_beat_valid;
+  wire code_beat_ready;
+  wire [`EB_AXIS_W-1:0] code_beat_data;
 
   // descriptor FIFO
   wire desc_pop = (state_reg == O_IDLE) && (desc_fill_reg != {DESC_COUNT_W{1'b0}});
@@ -178,6 +193,7 @@ module eb_event_out #(
       desc_pre_mem[desc_wr_ptr_reg]         <= desc_pre;
       desc_latency_mem[desc_wr_ptr_reg]     <= desc_latency;
       desc_zs_mem[desc_wr_ptr_reg]          <= desc_zs;
+      desc_compress_mem[desc_wr_ptr_reg]    <= desc_compress;
       desc_accept_lost_mem[desc_wr_ptr_reg] <= desc_accept_lost;
       desc_count_mem[desc_wr_ptr_reg]       <= desc_count;
       desc_base_mem[desc_wr_ptr_reg]        <= desc_base;
@@ -226,7 +242,7 @@ module eb_event_out #(
     cur_window_reg,
     cur_pre_reg,
     cur_zs_reg,
-    1'b0,
+    cur_compress_reg,
     1'b0,
     cur_latency_reg,
     flags,
@@ -236,11 +252,15 @@ module eb_event_out #(
     cur_central_reg,
     16'h0000
   };
+  wire [7:0] trailer_records = cur_compress_reg ? rec_count_reg : 8'h00;
   wire [`EB_AXIS_W-1:0] trailer = {
-    `EB_TRAILER_MARKER, flags, cur_event_reg, 8'h00, beat_count_reg + 16'd1
+    `EB_TRAILER_MARKER, flags, cur_event_reg, trailer_records, beat_count_reg + 16'd1
   };
 
   wire records_done = !rec_active_reg && !rec_valid_reg;
+  // A compressed body is done once the encoder is idle and the code packer has
+  // flushed its last partial beat.
+  wire pack_empty = line_empty && !encoder_busy && code_empty;
   wire body_done = records_done && pack_empty;
   wire beat_valid = (state_reg == O_HEAD0) || (state_reg == O_HEAD1) || (state_reg == O_TRAIL);
   wire beat_sent = beat_valid && beat_ready;
@@ -306,6 +326,7 @@ module eb_event_out #(
       cur_pre_reg         <= desc_pre_mem[desc_rd_ptr_reg];
       cur_latency_reg     <= desc_latency_mem[desc_rd_ptr_reg];
       cur_zs_reg          <= desc_zs_mem[desc_rd_ptr_reg];
+      cur_compress_reg    <= desc_compress_mem[desc_rd_ptr_reg];
       cur_accept_lost_reg <= desc_accept_lost_mem[desc_rd_ptr_reg];
       cur_remaining_reg   <= desc_count_mem[desc_rd_ptr_reg];
     end else if ((state_reg == O_TRAIL) && beat_ready && run_again) begin
@@ -419,7 +440,7 @@ module eb_event_out #(
   wire [CHANNELS-1:0] rec_remaining = buffer_remaining_reg[rec_buffer];
   wire [CHANNELS-1:0] rec_pick = rec_remaining & (~rec_remaining + 1'b1);
   wire [CHANNELS-1:0] rec_left = rec_remaining & ~rec_pick;
-  wire rec_advance = !rec_valid_reg || rec_ready;
+  wire rec_advance = cur_compress_reg ? !code_hold : (!rec_valid_reg || rec_ready);
   wire rec_step = rec_active_reg && (buffer_state_reg[rec_buffer] == BUFFER_FULL) && rec_advance;
   wire rec_slice_done = rec_step && (rec_left == {CHANNELS{1'b0}});
 
@@ -473,6 +494,15 @@ module eb_event_out #(
     end
   end
 
+  // records of the event, sent in the trailer of a compressed event
+  always @(posedge clk) begin
+    if (desc_pop) begin
+      rec_count_reg <= 8'd0;
+    end else if (rec_step && (rec_remaining != {CHANNELS{1'b0}})) begin
+      rec_count_reg <= rec_count_reg + 1'b1;
+    end
+  end
+
   // buffer hand-over between loader and record stage
   integer buffer;
 
@@ -500,11 +530,42 @@ module eb_event_out #(
     end
   end
 
+  // The record stage and every encoder stage move together on the packer's
+  // registered hold, so no enable depends on m_axis_tready in the same cycle.
+  eb_comp_encoder u_encoder (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .advance   (!code_hold),
+      .in_valid  (rec_valid_reg && cur_compress_reg),
+      .in_channel(rec_data_reg[128+:`EB_COMP_CHANNEL_W]),
+      .in_window (cur_window_reg),
+      .in_zs     (cur_zs_reg),
+      .in_words  (cur_zs_reg ? rec_data_reg[127:0] : rec_data_reg[143:16]),
+      .out_valid (code_valid),
+      .out_code  (code),
+      .out_length(code_length),
+      .out_busy  (encoder_busy)
+  );
+
+  eb_comp_pack u_code_pack (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .code_valid (code_valid),
+      .code       (code),
+      .code_length(code_length),
+      .hold       (code_hold),
+      .flush      ((state_reg == O_BODY) && records_done && !encoder_busy),
+      .beat_valid (code_beat_valid),
+      .beat_data  (code_beat_data),
+      .beat_ready (code_beat_ready),
+      .empty      (code_empty)
+  );
+
   // packing and stream
   eb_event_pack u_pack (
       .clk          (clk),
       .rst_n        (rst_n),
-      .rec_valid    (rec_valid_reg),
+      .rec_valid    (rec_valid_reg && !cur_compress_reg),
       .rec_ready    (rec_ready),
       .rec_data     (rec_data_reg),
       .rec_length   (rec_length_reg),
@@ -513,7 +574,10 @@ module eb_event_out #(
       .beat_ready   (beat_ready),
       .beat_data    (beat_data),
       .beat_last    (state_reg == O_TRAIL),
-      .pack_empty   (pack_empty),
+      .code_valid   (code_beat_valid),
+      .code_ready   (code_beat_ready),
+      .code_data    (code_beat_data),
+      .pack_empty   (line_empty),
       .pack_beat    (pack_beat),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tvalid(m_axis_tvalid),

@@ -3,7 +3,8 @@
 // Halfword packer and stream buffer of the readout. Records of up to nine
 // halfwords are appended to a 16-halfword line and leave four at a time as
 // 64-bit beats, with the first halfword in bits 63:48, and a flush pads the
-// last beat with zero halfwords. Header and trailer beats bypass the line.
+// last beat with zero halfwords. Header and trailer beats bypass the line,
+// and so do the beats of compressed records, which come already packed.
 // All beats pass a four-entry shift buffer whose head drives the AXI4-Stream
 // outputs.
 module eb_event_pack (
@@ -20,6 +21,10 @@ module eb_event_pack (
     output wire                  beat_ready,
     input  wire [`EB_AXIS_W-1:0] beat_data,
     input  wire                  beat_last,
+
+    input  wire                  code_valid,
+    output wire                  code_ready,
+    input  wire [`EB_AXIS_W-1:0] code_data,
 
     output wire pack_empty,
     output wire pack_beat,
@@ -81,10 +86,16 @@ module eb_event_pack (
     end
   end
 
+  // Code beats wait while the line holds halfwords. Their ready comes from
+  // registers only, because the code packer turns it into its hold.
+  wire code_take = fifo_ready && !beat_valid && (fill_reg == 5'd0);
+  wire code_push = code_valid && code_take;
+
   // stream buffer, shifted towards entry 0 on every transfer
-  wire                push = line_pop || (beat_valid && fifo_ready);
-  wire [`EB_AXIS_W:0] push_entry = beat_valid ? {beat_last, beat_data} : {1'b0, line_beat};
-  wire [         2:0] push_slot = fifo_count_reg - {2'b00, fifo_pop};
+  wire push = line_pop || (beat_valid && fifo_ready) || code_push;
+  wire [`EB_AXIS_W:0] push_entry = beat_valid ? {beat_last, beat_data} :
+      (line_pop ? {1'b0, line_beat} : {1'b0, code_data});
+  wire [2:0] push_slot = fifo_count_reg - {2'b00, fifo_pop};
 
   genvar entry;
   generate
@@ -119,7 +130,8 @@ module eb_event_pack (
   assign rec_ready     = (fill_after <= TAKE_LIMIT);
   assign beat_ready    = fifo_ready;
   assign pack_empty    = (fill_reg == 5'd0);
-  assign pack_beat     = line_pop;
+  assign pack_beat     = line_pop || code_push;
+  assign code_ready    = code_take;
 
   assign m_axis_tdata  = fifo_entry_reg[0][`EB_AXIS_W-1:0];
   // The FIFO words have no reset, so TLAST is qualified to be known after reset.

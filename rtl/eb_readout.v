@@ -32,6 +32,7 @@ module eb_readout #(
     input wire [    `EB_WINDOW_W-1:0] acc_pre,
     input wire [`EB_RO_LATENCY_W-1:0] acc_latency,
     input wire                        acc_zs,
+    input wire                        acc_compress,
 
     input wire [15:0] busy_level,
     input wire [ 4:0] busy_queue,
@@ -123,6 +124,7 @@ module eb_readout #(
   wire [    `EB_WINDOW_W-1:0] head_pre;
   wire [`EB_RO_LATENCY_W-1:0] head_latency;
   wire                        head_zs;
+  wire                        head_compress;
   wire                        head_accept_lost;
   wire                        head_stale;
   wire                        queue_pop;
@@ -134,6 +136,7 @@ module eb_readout #(
   wire [    `EB_WINDOW_W-1:0] run_pre;
   wire [`EB_RO_LATENCY_W-1:0] run_latency;
   wire                        run_zs;
+  wire                        run_compress;
   wire                        run_accept_lost;
   wire                        run_pop;
   wire [   QUEUE_COUNT_W-1:0] queue_count;
@@ -156,6 +159,7 @@ module eb_readout #(
       .acc_pre         (acc_pre),
       .acc_latency     (acc_latency),
       .acc_zs          (acc_zs),
+      .acc_compress    (acc_compress),
       .item_valid      (item_valid),
       .item_is_run     (item_is_run),
       .head_event      (head_event),
@@ -167,6 +171,7 @@ module eb_readout #(
       .head_pre        (head_pre),
       .head_latency    (head_latency),
       .head_zs         (head_zs),
+      .head_compress   (head_compress),
       .head_accept_lost(head_accept_lost),
       .head_stale      (head_stale),
       .queue_pop       (queue_pop),
@@ -178,6 +183,7 @@ module eb_readout #(
       .run_pre         (run_pre),
       .run_latency     (run_latency),
       .run_zs          (run_zs),
+      .run_compress    (run_compress),
       .run_accept_lost (run_accept_lost),
       .run_pop         (run_pop),
       .queue_count     (queue_count),
@@ -237,6 +243,7 @@ module eb_readout #(
   wire [    `EB_WINDOW_W-1:0] desc_pre;
   wire [`EB_RO_LATENCY_W-1:0] desc_latency;
   wire                        desc_zs;
+  wire                        desc_compress;
   wire                        desc_accept_lost;
   wire [ `EB_RUN_COUNT_W-1:0] desc_count;
   wire [   DERAND_ADDR_W-1:0] desc_base;
@@ -262,6 +269,7 @@ module eb_readout #(
       .head_pre        (head_pre),
       .head_latency    (head_latency),
       .head_zs         (head_zs),
+      .head_compress   (head_compress),
       .head_accept_lost(head_accept_lost),
       .head_stale      (head_stale),
       .queue_pop       (queue_pop),
@@ -273,6 +281,7 @@ module eb_readout #(
       .run_pre         (run_pre),
       .run_latency     (run_latency),
       .run_zs          (run_zs),
+      .run_compress    (run_compress),
       .run_accept_lost (run_accept_lost),
       .run_pop         (run_pop),
       .desc_space      (desc_space),
@@ -304,6 +313,7 @@ module eb_readout #(
       .desc_pre        (desc_pre),
       .desc_latency    (desc_latency),
       .desc_zs         (desc_zs),
+      .desc_compress   (desc_compress),
       .desc_accept_lost(desc_accept_lost),
       .desc_count      (desc_count),
       .desc_base       (desc_base)
@@ -366,6 +376,7 @@ module eb_readout #(
       .desc_pre        (desc_pre),
       .desc_latency    (desc_latency),
       .desc_zs         (desc_zs),
+      .desc_compress   (desc_compress),
       .desc_accept_lost(desc_accept_lost),
       .desc_count      (desc_count),
       .desc_base       (desc_base),

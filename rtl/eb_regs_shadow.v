@@ -23,6 +23,7 @@ module eb_regs_shadow #(
     output wire [    `EB_WINDOW_W-1:0] ro_pre,
     output wire [`EB_RO_LATENCY_W-1:0] ro_latency,
     output wire                        ro_zs,
+    output wire                        ro_compress,
     output wire [                15:0] busy_level,
     output wire [                 4:0] busy_queue,
     output wire [  `EB_CROSSING_W-1:0] tp_crossing,
@@ -77,6 +78,7 @@ module eb_regs_shadow #(
   reg [`EB_WINDOW_W-1:0] ro_pre_reg;
   reg [`EB_RO_LATENCY_W-1:0] ro_latency_reg;
   reg ro_zs_reg;
+  reg ro_compress_reg;
   reg [15:0] busy_level_reg;
   reg [4:0] busy_queue_reg;
   reg [`EB_CROSSING_W-1:0] tp_crossing_reg;
@@ -100,7 +102,7 @@ module eb_regs_shadow #(
   wire [31:0] veto_word = {28'd0, veto_reg};
   wire [31:0] sat_code_word = {18'd0, sat_code_reg};
   wire [31:0] readout_config_word = {
-    15'd0, ro_zs_reg, 1'b0, ro_latency_reg, 1'b0, ro_pre_reg, 1'b0, ro_window_reg
+    14'd0, ro_compress_reg, ro_zs_reg, 1'b0, ro_latency_reg, 1'b0, ro_pre_reg, 1'b0, ro_window_reg
   };
   wire [31:0] busy_config_word = {11'd0, busy_queue_reg, busy_level_reg};
   wire [31:0] tp_config_word = {8'd0, tp_delay_reg, 4'd0, tp_crossing_reg};
@@ -143,6 +145,7 @@ module eb_regs_shadow #(
       ro_pre_reg            <= `EB_PRE_DEFAULT;
       ro_latency_reg        <= `EB_RO_LATENCY_DEFAULT;
       ro_zs_reg             <= 1'b0;
+      ro_compress_reg       <= 1'b0;
       busy_level_reg        <= BUSY_LEVEL_DEFAULT;
       busy_queue_reg        <= BUSY_QUEUE_DEFAULT;
       tp_crossing_reg       <= {`EB_CROSSING_W{1'b0}};
@@ -175,10 +178,11 @@ module eb_regs_shadow #(
           decision_table_reg <= decision_table_merged;
         end
         WORD_READOUT_CONFIG: begin
-          ro_window_reg  <= readout_config_merged[2:0];
-          ro_pre_reg     <= readout_config_merged[6:4];
-          ro_latency_reg <= readout_config_merged[14:8];
-          ro_zs_reg      <= readout_config_merged[16];
+          ro_window_reg   <= readout_config_merged[2:0];
+          ro_pre_reg      <= readout_config_merged[6:4];
+          ro_latency_reg  <= readout_config_merged[14:8];
+          ro_zs_reg       <= readout_config_merged[16];
+          ro_compress_reg <= readout_config_merged[17];
         end
         WORD_BUSY_CONFIG: begin
           busy_level_reg <= busy_config_merged[15:0];
@@ -229,6 +233,7 @@ module eb_regs_shadow #(
   assign ro_pre            = ro_pre_reg;
   assign ro_latency        = ro_latency_reg;
   assign ro_zs             = ro_zs_reg;
+  assign ro_compress       = ro_compress_reg;
   assign busy_level        = busy_level_reg;
   assign busy_queue        = busy_queue_reg;
   assign tp_crossing       = tp_crossing_reg;

@@ -27,6 +27,7 @@ module eb_timing (
     input  wire [     `EB_WINDOW_W-1:0] ro_pre,
     input  wire [ `EB_RO_LATENCY_W-1:0] ro_latency,
     input  wire                         ro_zs,
+    input  wire                         ro_compress,
     input  wire [     `EB_LIMITS_W-1:0] set_limits,
     input  wire                         input_mode,
     // bunch-pattern request port
@@ -53,6 +54,7 @@ module eb_timing (
     output wire [     `EB_WINDOW_W-1:0] acc_pre,
     output wire [ `EB_RO_LATENCY_W-1:0] acc_latency,
     output wire                         acc_zs,
+    output wire                         acc_compress,
     // status
     output wire [   `EB_CROSSING_W-1:0] orbit_length_active,
     // the simulator renames this C++ keyword internally, the port keeps it
@@ -96,6 +98,7 @@ module eb_timing (
   reg [`EB_WINDOW_W-1:0] pre_active_reg;
   reg [`EB_RO_LATENCY_W-1:0] latency_active_reg;
   reg zs_active_reg;
+  reg compress_active_reg;
 
   wire empty;
   wire pattern_busy_int;
@@ -306,12 +309,14 @@ module eb_timing (
       pre_active_reg <= `EB_PRE_DEFAULT;
       latency_active_reg <= `EB_RO_LATENCY_DEFAULT;
       zs_active_reg <= 1'b0;
+      compress_active_reg <= 1'b0;
     end else if (load_globals) begin
       orbit_last_reg <= orbit_last_shadow;
       window_active_reg <= window_shadow;
       pre_active_reg <= pre_shadow;
       latency_active_reg <= latency_shadow;
       zs_active_reg <= ro_zs;
+      compress_active_reg <= ro_compress;
     end
   end
 
@@ -319,6 +324,7 @@ module eb_timing (
   wire [`EB_WINDOW_W-1:0] pre_now = load_globals ? pre_shadow : pre_active_reg;
   wire [`EB_RO_LATENCY_W-1:0] latency_now = load_globals ? latency_shadow : latency_active_reg;
   wire zs_now = load_globals ? ro_zs : zs_active_reg;
+  wire compress_now = load_globals ? ro_compress : compress_active_reg;
 
   // Bunch pattern. Its ready and response valid need no gate, because the
   // register block on the other side is reset in the same cycle.
@@ -376,6 +382,7 @@ module eb_timing (
       .pre            (pre_now),
       .latency        (latency_now),
       .zs             (zs_now),
+      .compress       (compress_now),
       .acc_valid      (acc_valid),
       .acc_event      (acc_event),
       .acc_ecr        (acc_ecr),
@@ -386,6 +393,7 @@ module eb_timing (
       .acc_pre        (acc_pre),
       .acc_latency    (acc_latency),
       .acc_zs         (acc_zs),
+      .acc_compress   (acc_compress),
       .event_number   (event_number),
       .ecr_count      (ecr_count)
   );

@@ -15,6 +15,7 @@ module eb_timing_accept (
     input  wire [    `EB_WINDOW_W-1:0] pre,
     input  wire [`EB_RO_LATENCY_W-1:0] latency,
     input  wire                        zs,
+    input  wire                        compress,
     output wire                        acc_valid,
     output wire [     `EB_EVENT_W-1:0] acc_event,
     output wire [ `EB_ECR_COUNT_W-1:0] acc_ecr,
@@ -25,13 +26,14 @@ module eb_timing_accept (
     output wire [    `EB_WINDOW_W-1:0] acc_pre,
     output wire [`EB_RO_LATENCY_W-1:0] acc_latency,
     output wire                        acc_zs,
+    output wire                        acc_compress,
     output wire [     `EB_EVENT_W-1:0] event_number,
     output wire [ `EB_ECR_COUNT_W-1:0] ecr_count
 );
 
   // entry layout, most significant first
   localparam ENTRY_W = `EB_EVENT_W + `EB_ECR_COUNT_W + `EB_CROSSING_W + `EB_INDEX_W + 1 +
-      2 * `EB_WINDOW_W + `EB_RO_LATENCY_W + 1;
+      2 * `EB_WINDOW_W + `EB_RO_LATENCY_W + 2;
   localparam FIFO_DEPTH = 4;
   localparam PTR_W = 2;
 
@@ -86,10 +88,10 @@ module eb_timing_accept (
   end
 
   wire [ENTRY_W-1:0] external_entry = {
-    event_base, ecr_now, crossing, index, 1'b0, window, pre, latency, zs
+    event_base, ecr_now, crossing, index, 1'b0, window, pre, latency, zs, compress
   };
   wire [ENTRY_W-1:0] internal_entry = {
-    internal_event, ecr_now, crossing, index, 1'b1, window, pre, latency, zs
+    internal_event, ecr_now, crossing, index, 1'b1, window, pre, latency, zs, compress
   };
 
   // FIFO, up to two pushes and one pop per cycle
@@ -125,7 +127,7 @@ module eb_timing_accept (
   end
 
   assign {acc_event, acc_ecr, acc_crossing, acc_index, acc_test_pulse, acc_window, acc_pre,
-      acc_latency, acc_zs} = out_entry_reg;
+      acc_latency, acc_zs, acc_compress} = out_entry_reg;
   assign acc_valid = out_valid_reg;
   assign event_number = event_reg;
   assign ecr_count = ecr_reg;

@@ -168,6 +168,7 @@ module eb_top #(
   wire [`EB_WINDOW_W-1:0] ro_pre;
   wire [`EB_RO_LATENCY_W-1:0] ro_latency;
   wire ro_zs;
+  wire ro_compress;
   wire [15:0] busy_level;
   wire [4:0] busy_queue;
   wire [`EB_CROSSING_W-1:0] tp_crossing;
@@ -218,6 +219,7 @@ module eb_top #(
   wire [`EB_WINDOW_W-1:0] acc_pre;
   wire [`EB_RO_LATENCY_W-1:0] acc_latency;
   wire acc_zs;
+  wire acc_compress;
 
   // timing status
   wire [`EB_CROSSING_W-1:0] orbit_length_active;
@@ -315,6 +317,7 @@ module eb_top #(
       .ro_pre             (ro_pre),
       .ro_latency         (ro_latency),
       .ro_zs              (ro_zs),
+      .ro_compress        (ro_compress),
       .bp_req_valid       (bp_req_valid),
       .bp_req_ready       (bp_req_ready),
       .bp_req_write       (bp_req_write),
@@ -336,6 +339,7 @@ module eb_top #(
       .acc_pre            (acc_pre),
       .acc_latency        (acc_latency),
       .acc_zs             (acc_zs),
+      .acc_compress       (acc_compress),
       .orbit_length_active(orbit_length_active),
       .synchronized       (timing_synchronized),
       .commit_pending     (commit_pending),
@@ -529,6 +533,7 @@ module eb_top #(
       .acc_pre       (acc_pre),
       .acc_latency   (acc_latency),
       .acc_zs        (acc_zs),
+      .acc_compress  (acc_compress),
       .busy_level    (busy_level),
       .busy_queue    (busy_queue),
       .m_axis_tdata  (m_axis_tdata),
@@ -583,6 +588,7 @@ module eb_top #(
       .ro_pre              (ro_pre),
       .ro_latency          (ro_latency),
       .ro_zs               (ro_zs),
+      .ro_compress         (ro_compress),
       .busy_level          (busy_level),
       .busy_queue          (busy_queue),
       .tp_crossing         (tp_crossing),

@@ -151,6 +151,9 @@
 #define EB_READOUT_CONFIG_ZS_SHIFT          16
 #define EB_READOUT_CONFIG_ZS_MASK           0x00010000u
 #define EB_READOUT_CONFIG_ZS_DEFAULT        0u
+#define EB_READOUT_CONFIG_COMPRESS_SHIFT    17
+#define EB_READOUT_CONFIG_COMPRESS_MASK     0x00020000u
+#define EB_READOUT_CONFIG_COMPRESS_DEFAULT  0u
 
 /* BUSY_CONFIG (RW shadow); the level default is three quarters of the
  * derandomizer, 512 beats per slice */
