@@ -30,6 +30,7 @@ module eb_readout_order_checker #(
     input logic [ 2:0] admit_pre,
     input logic [ 6:0] admit_latency,
     input logic        admit_zs,
+    input logic        admit_compress,
 
     input logic        desc_push,
     input logic        desc_space,
@@ -45,6 +46,7 @@ module eb_readout_order_checker #(
     input logic [ 2:0] desc_pre,
     input logic [ 6:0] desc_latency,
     input logic        desc_zs,
+    input logic        desc_compress,
     input logic [15:0] desc_count
 );
 
@@ -77,23 +79,25 @@ module eb_readout_order_checker #(
     logic [2:0]  pre;
     logic [6:0]  latency;
     logic        zs;
+    logic        compress;
     logic        run;
   } stamp_t;
 
   function automatic logic header0_ok(input stamp_t stamp, input logic [63:0] beat);
-    return beat[63:48] == 16'hEB03 && beat[47:40] == stamp.ecr && beat[39:16] == stamp.event_number &&
+    return beat[63:48] == 16'hEB04 && beat[47:40] == stamp.ecr && beat[39:16] == stamp.event_number &&
         beat[15:12] == 4'h0 && beat[11:0] == (stamp.run ? 12'h000 : stamp.crossing);
   endfunction
 
   function automatic logic header1_ok(input stamp_t stamp, input logic [63:0] beat);
     return beat[55:53] == stamp.window && beat[52:50] == stamp.pre && beat[49] == stamp.zs &&
+        beat[48] == stamp.compress &&
         beat[47:40] == {1'b0, stamp.latency} && beat[32] == stamp.run && beat[35] == stamp.test_pulse &&
         beat[31] == 1'b0 && (!(beat[32] || beat[33]) || beat[30:16] == 15'h0000);
   endfunction
 
   function automatic logic trailer_ok(input stamp_t stamp, input logic [63:0] beat);
     return beat[63:56] == 8'hE0 && beat[47:24] == stamp.event_number && beat[48] == stamp.run &&
-        beat[51] == stamp.test_pulse;
+        beat[51] == stamp.test_pulse && (stamp.compress || beat[23:16] == 8'h00);
   endfunction
 
   // Stamps of the accepts in flight, oldest first. The front is the accept
@@ -119,7 +123,8 @@ module eb_readout_order_checker #(
       stamp = undescribed[k];
       if (stamp.event_number != desc_event + 24'(k) || stamp.ecr != desc_ecr ||
           stamp.test_pulse != desc_test_pulse || stamp.window != desc_window || stamp.pre != desc_pre ||
-          stamp.latency != desc_latency || stamp.zs != desc_zs || stamp.run != desc_overflow ||
+          stamp.latency != desc_latency || stamp.zs != desc_zs || stamp.compress != desc_compress ||
+          stamp.run != desc_overflow ||
           desc_crossing != (stamp.run ? 12'h000 : stamp.crossing))
         return 1'b0;
     end
@@ -139,7 +144,7 @@ module eb_readout_order_checker #(
       end
       if (admitted) begin
         undescribed.push_back('{admit_event, admit_ecr, admit_crossing, admit_test_pulse,
-                              admit_window, admit_pre, admit_latency, admit_zs,
+                              admit_window, admit_pre, admit_latency, admit_zs, admit_compress,
                               admit_extend || admit_new_run});
       end
     end
@@ -153,7 +158,8 @@ module eb_readout_order_checker #(
       if (trailer_out && waiting.size() != 0) void'(waiting.pop_front());
       if (admitted) begin
         waiting.push_back('{admit_event, admit_ecr, admit_crossing, admit_test_pulse, admit_window,
-                          admit_pre, admit_latency, admit_zs, admit_extend || admit_new_run});
+                          admit_pre, admit_latency, admit_zs, admit_compress,
+                          admit_extend || admit_new_run});
       end
       if (transfer) beat_reg <= m_axis_tlast ? 2'd0 : (beat_reg == 2'd2 ? 2'd2 : beat_reg + 2'd1);
     end
@@ -308,6 +314,7 @@ bind eb_readout eb_readout_order_checker #(
     .admit_pre       (u_accept_queue.acc_pre_reg),
     .admit_latency   (u_accept_queue.acc_latency_reg),
     .admit_zs        (u_accept_queue.acc_zs_reg),
+    .admit_compress  (u_accept_queue.acc_compress_reg),
     .desc_push       (desc_push),
     .desc_space      (desc_space),
     .desc_overflow   (desc_overflow),
@@ -322,5 +329,6 @@ bind eb_readout eb_readout_order_checker #(
     .desc_pre        (desc_pre),
     .desc_latency    (desc_latency),
     .desc_zs         (desc_zs),
+    .desc_compress   (desc_compress),
     .desc_count      (desc_count)
 );

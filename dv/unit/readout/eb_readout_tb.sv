@@ -46,6 +46,7 @@ module eb_readout_tb;
     int     pre;
     int     latency;
     bit     zs;
+    bit     compress;
     bit     accept_lost;
     bit     first_cycle;
   } accept_t;
@@ -80,6 +81,7 @@ module eb_readout_tb;
   logic [              2:0] acc_pre;
   logic [              6:0] acc_latency;
   logic                     acc_zs;
+  logic                     acc_compress;
   logic [             15:0] busy_level;
   logic [              4:0] busy_queue;
   logic [             63:0] m_axis_tdata;
@@ -114,6 +116,7 @@ module eb_readout_tb;
       .acc_pre       (acc_pre),
       .acc_latency   (acc_latency),
       .acc_zs        (acc_zs),
+      .acc_compress  (acc_compress),
       .busy_level    (busy_level),
       .busy_queue    (busy_queue),
       .m_axis_tdata  (m_axis_tdata),
@@ -153,13 +156,35 @@ module eb_readout_tb;
     return (abs_crossing % 64) < 12;
   endfunction
 
+  // From crossing smooth_start on, the words of most channels follow a slow
+  // pedestal with noise of a spread that changes every 64 crossings, so that
+  // the compressed records use the small Rice options as well as verbatim.
+  // Flag bits are rarer there and most result words are zero.
+  longint smooth_start = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  function automatic bit smooth(longint abs_crossing, int channel);
+    return (abs_crossing >= smooth_start) && (((abs_crossing / 64) + channel) % 5 != 0);
+  endfunction
+
+  function automatic logic [15:0] smooth_sample(longint abs_crossing, int channel);
+    logic [31:0] h = mix(abs_crossing, channel, 5);
+    int spread = int'(((abs_crossing / 64) + channel) % 12);
+    int noise = int'(h[13:0] & ((1 << spread) - 1)) - ((1 << spread) >> 1);
+    int pedestal = 4000 + 97 * channel + 3 * int'(abs_crossing % 200);
+    return {(h[31:28] == 4'd0) && !quiet(abs_crossing), (h[27:24] == 4'd0), 14'(pedestal + noise)};
+  endfunction
+
   function automatic logic [15:0] sample_value(longint abs_crossing, int channel);
     logic [31:0] h = mix(abs_crossing, channel, 1);
+    if (smooth(abs_crossing, channel)) return smooth_sample(abs_crossing, channel);
     return {(h[31:28] == 4'd0) && !quiet(abs_crossing), h[14:0]};
   endfunction
 
   function automatic logic [15:0] result_value(longint abs_crossing, int channel);
     logic [31:0] h = mix(abs_crossing, channel, 2);
+    if (smooth(abs_crossing, channel) && (h[26:25] != 2'b00)) begin
+      return {5'd0, (h[31:28] == 4'd0) && !quiet(abs_crossing), 10'd0};
+    end
     return {1'b0, h[14:11], (h[31:28] == 4'd0) && !quiet(abs_crossing), h[9:0]};
   endfunction
 
@@ -188,6 +213,7 @@ module eb_readout_tb;
   int                  set_pre;
   int                  set_latency;
   bit                  set_zs;
+  bit                  set_compress;
   int                  tp_percent;
   int                  ecr_percent;
   bit                  commit_request;
@@ -255,6 +281,14 @@ module eb_readout_tb;
   int                  count_lost_mode;
   int                  count_zs_none;
   int                  count_ring_overwritten;
+  int                  count_compressed;
+  int                  count_compressed_zs;
+  int                  count_compressed_none;
+  int                  count_compressed_empty;
+  int                  count_records;
+  int                  count_option           [     16];
+  int                  count_option_flags;
+  int                  count_option_result;
   bit                  first_cycle;
   longint              wrap_start;
 
@@ -374,6 +408,7 @@ module eb_readout_tb;
       drive_acc.pre          = set_pre;
       drive_acc.latency      = set_latency;
       drive_acc.zs           = set_zs;
+      drive_acc.compress     = set_compress;
       drive_acc.accept_lost  = 1'b0;
       drive_acc.first_cycle  = first_cycle;
       acc_valid              = rst_n;
@@ -386,6 +421,7 @@ module eb_readout_tb;
       acc_pre                = 3'(set_pre);
       acc_latency            = 7'(set_latency);
       acc_zs                 = set_zs;
+      acc_compress           = set_compress;
       if (rst_n) begin
         next_event = (next_event + 1) % (1 << 24);
       end
@@ -410,7 +446,8 @@ module eb_readout_tb;
     end else if (last_is_run && (run_model.size() != 0) && (run_model[$].first.ecr == a.ecr) &&
                  (run_model[$].first.test_pulse == a.test_pulse) && (run_model[$].first.window == a.window) &&
                  (run_model[$].first.pre == a.pre) && (run_model[$].first.latency == a.latency) &&
-                 (run_model[$].first.zs == a.zs) && (run_model[$].count < 65535) &&
+                 (run_model[$].first.zs == a.zs) && (run_model[$].first.compress == a.compress) &&
+                 (run_model[$].count < 65535) &&
                  (a.event_number != 0) &&
                  (a.event_number == (run_model[$].first.event_number + run_model[$].count) % (1 << 24))) begin
       run_model[$].count++;
@@ -495,8 +532,11 @@ module eb_readout_tb;
     end
   endtask
 
-  // expected beats of one event
-  function automatic void build_event(expect_t e, bit lost, ref logic [63:0] out[$]);
+  // Expected beats of one event. The records chosen are also returned, with
+  // their channels, for the decoder of a compressed event, whose body beats
+  // are then left out.
+  function automatic void build_event(expect_t e, bit lost, ref logic [63:0] out[$],
+                                      ref int rec_channel[$], ref logic [15:0] rec_words[$]);
     logic [7:0] flags;
     logic [15:0] hw[$];
     bit empty = (e.kind == KIND_OVERFLOW) || lost;
@@ -514,7 +554,7 @@ module eb_readout_tb;
     out.delete();
     out.push_back({
                   8'hEB,
-                  8'h03,
+                  8'h04,
                   8'(e.acc.ecr),
                   24'(e.acc.event_number),
                   4'h0,
@@ -525,7 +565,7 @@ module eb_readout_tb;
                   3'(e.acc.window),
                   3'(e.acc.pre),
                   e.acc.zs,
-                  1'b0,
+                  e.acc.compress,
                   8'(e.acc.latency),
                   flags,
                   1'b0,
@@ -534,6 +574,8 @@ module eb_readout_tb;
                   empty ? 12'h000 : central_index,
                   16'h0000
                   });
+    rec_channel.delete();
+    rec_words.delete();
     if (!empty) begin
       for (int g = 0; g < CHANNELS; g++) begin
         logic [15:0] record[$];
@@ -551,18 +593,159 @@ module eb_readout_tb;
           hw.push_back(16'(g));
           hw = {hw, record};
         end
+        if (!e.acc.zs || pass) begin
+          rec_channel.push_back(g);
+          rec_words = {rec_words, record};
+        end
       end
       while ((hw.size() % 4) != 0) hw.push_back(16'h0000);
-      for (int i = 0; i < hw.size(); i += 4) begin
+      for (int i = 0; i < hw.size() && !e.acc.compress; i += 4) begin
         out.push_back({hw[i], hw[i+1], hw[i+2], hw[i+3]});
       end
     end
-    out.push_back({8'hE0, flags, 24'(e.acc.event_number), 8'h00, 16'(out.size() + 1)});
+    out.push_back({
+                  8'hE0,
+                  flags,
+                  24'(e.acc.event_number),
+                  e.acc.compress ? 8'(rec_channel.size()) : 8'h00,
+                  16'(out.size() + 1)
+                  });
+  endfunction
+
+  // Record code lengths by the interface formula, options 0 to 13 and 15
+  function automatic int code_length(int option, int window, bit zs, logic [15:0] words[$],
+                                     int first);
+    int length;
+    bit flag = 1'b0;
+    if (option == 15) return 8 * zs + 4 + 16 * (window + 1);
+    for (int i = 0; i < window; i++) flag |= (words[first+i][15:14] != 2'b00);
+    length = 8 * zs + 4 + 1 + 2 * window * flag + 14 + 1 + 16 * (words[first+window] != 16'h0000);
+    for (int i = 1; i < window; i++) begin
+      int d = int'(words[first+i][13:0]) - int'(words[first+i-1][13:0]);
+      int m = (d >= 0) ? 2 * d : -2 * d - 1;
+      length += (m >> option) + 1 + option;
+    end
+    return length;
+  endfunction
+
+  // Reference decoder of a compressed body, written from the interface text.
+  // It reads the records one by one, compares them with those expected,
+  // checks that each was sent with the shortest option (the lowest of equal
+  // ones), and that the padding is zero and no beat is left over.
+  logic [63:0] code_beats[$];
+  int          code_bit;
+
+  function automatic int take_bits(int count);
+    int value = 0;
+    for (int i = 0; i < count; i++) begin
+      int beat = code_bit / 64;
+      value = value * 2;
+      if (beat < code_beats.size()) value += int'(code_beats[beat][63-(code_bit%64)]);
+      code_bit++;
+    end
+    return value;
+  endfunction
+
+  function automatic string decode_body(int window, bit zs, int rec_channel[$],
+                                        logic [15:0] rec_words[$]);
+    int records = rec_channel.size();
+    code_bit = 0;
+    for (int r = 0; r < records; r++) begin
+      int first = r * (window + 1);
+      int start = code_bit;
+      int option;
+      int best = 15;
+      logic [15:0] got[$];
+      if (code_bit >= 64 * code_beats.size())
+        return $sformatf("record %0d starts past the body", r);
+      if (zs) begin
+        int channel = take_bits(8);
+        if (channel != rec_channel[r])
+          return $sformatf("record %0d: channel %0d, expected %0d", r, channel, rec_channel[r]);
+      end
+      option = take_bits(4);
+      if (option == 14) return $sformatf("record %0d: option 14", r);
+      if (option == 15) begin
+        for (int i = 0; i <= window; i++) got.push_back(16'(take_bits(16)));
+      end else begin
+        bit flag = take_bits(1) != 0;
+        bit want_flag = 1'b0;
+        logic [1:0] flags[8];
+        int x;
+        for (int i = 0; i < window; i++) flags[i] = flag ? 2'(take_bits(2)) : 2'b00;
+        x = take_bits(14);
+        got.push_back({flags[0], 14'(x)});
+        for (int i = 1; i < window; i++) begin
+          int q = 0;
+          int m;
+          while (take_bits(
+              1
+          ) == 0) begin
+            q++;
+            if (q > 40000) return $sformatf("record %0d: unary code without end", r);
+          end
+          m = (q << option) + take_bits(option);
+          x += (m % 2 == 0) ? m / 2 : -(m + 1) / 2;
+          if (x < 0 || x > 16383)
+            return $sformatf("record %0d: sample %0d decodes to %0d", r, i, x);
+          got.push_back({flags[i], 14'(x)});
+        end
+        got.push_back(take_bits(1) != 0 ? 16'(take_bits(16)) : 16'h0000);
+        if (flag) count_option_flags++;
+        if (got[window] != 16'h0000) count_option_result++;
+        for (int i = 0; i < window; i++) want_flag |= (rec_words[first+i][15:14] != 2'b00);
+        if (flag != want_flag)
+          return $sformatf("record %0d: flag bit %0b, expected %0b", r, flag, want_flag);
+      end
+      for (int i = 0; i <= window; i++) begin
+        if (got[i] !== rec_words[first+i]) begin
+          return $sformatf(
+              "record %0d (channel %0d) word %0d: decoded %04h, expected %04h",
+              r,
+              rec_channel[r],
+              i,
+              got[i],
+              rec_words[first+i]
+          );
+        end
+      end
+      for (int k = 13; k >= 0; k--) begin
+        if (code_length(
+                k, window, zs, rec_words, first
+            ) <= code_length(
+                best, window, zs, rec_words, first
+            ))
+          best = k;
+      end
+      if (option != best)
+        return $sformatf("record %0d: option %0d sent, %0d is the shortest", r, option, best);
+      if (code_bit - start != code_length(option, window, zs, rec_words, first)) begin
+        return $sformatf(
+            "record %0d: %0d bits, the formula gives %0d",
+            r,
+            code_bit - start,
+            code_length(
+                option, window, zs, rec_words, first
+            )
+        );
+      end
+      count_option[option]++;
+      count_records++;
+    end
+    if (code_beats.size() != (code_bit + 63) / 64) begin
+      return $sformatf("%0d record beats for %0d bits", code_beats.size(), code_bit);
+    end
+    while (code_bit < 64 * code_beats.size()) begin
+      if (take_bits(1) != 0) return $sformatf("padding bit %0d is set", code_bit - 1);
+    end
+    return "";
   endfunction
 
   task automatic check_event();
     expect_t e;
     logic [63:0] want[$];
+    int rec_channel[$];
+    logic [15:0] rec_words[$];
     bit lost;
     int shown = 0;
     if (expected.size() == 0) begin
@@ -582,7 +765,24 @@ module eb_readout_tb;
       end
       default: lost = 1'b0;
     endcase
-    build_event(e, lost, want);
+    build_event(e, lost, want, rec_channel, rec_words);
+    // A compressed event is checked as header, decoded body and trailer. The
+    // decoder holds the body to its bit count, so the trailer's beat count is
+    // taken from the beats sent, and the body beats leave the comparison.
+    if (e.acc.compress && (beats.size() >= 3)) begin
+      string why;
+      logic [63:0] trailer_beat = beats[$];
+      code_beats.delete();
+      for (int i = 2; i < beats.size() - 1; i++) code_beats.push_back(beats[i]);
+      want[$][15:0] = 16'(beats.size());
+      beats = {beats[0], beats[1], trailer_beat};
+      why = decode_body(e.acc.window, e.acc.zs, rec_channel, rec_words);
+      if (why != "") begin
+        $error("event %0d, compressed with W %0d zs %0b: %s", e.acc.event_number, e.acc.window,
+               e.acc.zs, why);
+        errors++;
+      end
+    end
     if (want.size() != beats.size()) begin
       $error("event %0d: %0d beats sent, %0d expected (kind %s)", e.acc.event_number, beats.size(),
              want.size(), e.kind.name());
@@ -599,6 +799,7 @@ module eb_readout_tb;
     end
     if (shown != 0) errors++;
     if (e.acc.accept_lost) count_lost_flag++;
+    if (e.acc.compress && ((e.kind == KIND_OVERFLOW) || lost)) count_compressed_empty++;
     if (e.kind == KIND_OVERFLOW) begin
     end else if (lost) begin
       count_data_lost++;
@@ -608,7 +809,10 @@ module eb_readout_tb;
     end else begin
       count_data++;
       if (e.acc.zs) count_zs_events++;
-      if (e.acc.zs && (want.size() == 3)) count_zs_none++;
+      if (e.acc.zs && (rec_channel.size() == 0)) count_zs_none++;
+      if (e.acc.compress) count_compressed++;
+      if (e.acc.compress && e.acc.zs) count_compressed_zs++;
+      if (e.acc.compress && (rec_channel.size() == 0)) count_compressed_none++;
       count_set[set_value(e.acc.abs_crossing-e.acc.latency)]++;
       count_mode[mode_value(e.acc.abs_crossing-e.acc.latency)]++;
     end
@@ -835,6 +1039,7 @@ module eb_readout_tb;
     set_pre           = 2;
     set_latency       = 40;
     set_zs            = 1'b0;
+    set_compress      = 1'b0;
     tp_percent        = 5;
     ecr_percent       = 2;
     commit_request    = 1'b0;
@@ -849,6 +1054,21 @@ module eb_readout_tb;
     first_cycle       = 1'b0;
     acc_valid         = 1'b0;
     model_reset();
+
+    // the decoder on the example of the interface text
+    begin
+      string why;
+      int channel[$] = '{37};
+      logic [15:0] words[$] = '{16'd40, 16'd42, 16'd41, 16'd41, 16'd45, 16'd0};
+      code_beats = '{64'h2510_0505_C100_0000};
+      why = decode_body(5, 1'b1, channel, words);
+      if (why != "" || count_option[1] != 1) begin
+        $error("decoder on the interface example: %s", why);
+        errors++;
+      end
+      count_option[1] = 0;
+      count_records   = 0;
+    end
 
     // reset, then an accept in the first cycle after it: the window was never written
     run_cycles(5);
@@ -1050,6 +1270,65 @@ module eb_readout_tb;
     drain(200000);
     measure = 1'b0;
 
+    // Compressed events, on smooth data from here on. Random blocks mix the
+    // two forms, and the port runs slow in some, so the packer holds the
+    // record stage.
+    $display("[%0d] compressed events", cycle);
+    smooth_start      = gen_abs + 1;
+    tp_percent        = 5;
+    ecr_percent       = 2;
+    gap_min           = 1;
+    short_gap_percent = 10;
+    accepts_on        = 1'b1;
+    for (int block = 0; block < 10; block++) begin
+      random_settings();
+      set_compress  = (block % 4 != 3);
+      gap_mean      = random_range(100, 500);
+      ready_percent = random_range(20, 100);
+      if (block == 7) begin
+        set_window    = 7;
+        set_zs        = 1'b1;
+        gap_mean      = 100;
+        ready_percent = 100;
+      end else if (block == 8) begin
+        set_window    = 1;
+        set_pre       = 0;
+        set_zs        = 1'b0;
+        ready_percent = 100;
+      end else if (block == 9) begin
+        set_window    = 7;
+        set_zs        = 1'b0;
+        ready_percent = 15;
+      end
+      run_cycles(random_range(1500, 3000));
+      if (random_range(0, 2) == 0) stall_for(random_range(50, 1500));
+    end
+    drain(200000);
+
+    // Overflow runs split where compression changes in a burst
+    $display("[%0d] compressed overflow", cycle);
+    for (int burst = 0; burst < 2; burst++) begin
+      random_settings();
+      set_compress      = (burst == 0);
+      stall             = 1'b1;
+      gap_mean          = 3;
+      short_gap_percent = 50;
+      tp_percent        = 0;
+      ecr_percent       = 0;
+      run_cycles(random_range(100, 300));
+      set_compress = !set_compress;
+      run_cycles(random_range(50, 150));
+      accepts_on = 1'b0;
+      stall      = 1'b0;
+      run_cycles(random_range(200, 2000));
+      gap_left   = 0;
+      accepts_on = 1'b1;
+    end
+    gap_mean          = 400;
+    short_gap_percent = 10;
+    drain(200000);
+    set_compress = 1'b0;
+
     $display(
         "events: %0d with data (%0d zero-suppressed), %0d data lost (%0d at the age boundary), %0d overflow in %0d runs, %0d accepts lost",
         count_data, count_zs_events, count_data_lost, count_either, count_overflow, count_runs,
@@ -1084,6 +1363,23 @@ module eb_readout_tb;
         count_mode[0] == 0 || count_mode[1] == 0 || count_lost_mode == 0) begin
       $error("a scenario did not happen");
       errors++;
+    end
+    $display(
+        "compressed: %0d events with data (%0d zero-suppressed, %0d without records), %0d empty, %0d records",
+        count_compressed, count_compressed_zs, count_compressed_none, count_compressed_empty,
+        count_records);
+    $display("options 0 to 15: %p, %0d Rice records with flag bits, %0d with the result word",
+             count_option, count_option_flags, count_option_result);
+    if (count_compressed == 0 || count_compressed_zs == 0 || count_compressed_none == 0 || count_compressed_empty == 0 ||
+        count_option[0] == 0 || count_option[15] == 0 || count_option_flags == 0 || count_option_result == 0) begin
+      $error("a compressed scenario did not happen");
+      errors++;
+    end
+    for (int k = 1; k <= 8; k++) begin
+      if (count_option[k] == 0) begin
+        $error("no compressed record with option %0d", k);
+        errors++;
+      end
     end
     if (measured_overflow != 0 || measured_data_lost != 0) begin
       $error("events lost at the target load");

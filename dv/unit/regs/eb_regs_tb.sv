@@ -127,6 +127,7 @@ module eb_regs_tb;
   wire  [              2:0] ro_pre;
   wire  [              6:0] ro_latency;
   wire                      ro_zs;
+  wire                      ro_compress;
   wire  [             15:0] busy_level;
   wire  [              4:0] busy_queue;
   wire  [             11:0] tp_crossing;
@@ -215,6 +216,7 @@ module eb_regs_tb;
       .ro_pre              (ro_pre),
       .ro_latency          (ro_latency),
       .ro_zs               (ro_zs),
+      .ro_compress         (ro_compress),
       .busy_level          (busy_level),
       .busy_queue          (busy_queue),
       .tp_crossing         (tp_crossing),
@@ -403,7 +405,7 @@ module eb_regs_tb;
       17: return 32'h0000_000F;
       18: return 32'h0000_3FFF;
       19: return 32'hFFFF_FFFF;
-      20: return 32'h0001_7F77;
+      20: return 32'h0003_7F77;
       21: return 32'h001F_FFFF;
       22: return 32'h00FF_0FFF;
       23: return 32'hFFFF_FFFF;
@@ -604,7 +606,7 @@ module eb_regs_tb;
         17: seen = {28'd0, veto};
         18: seen = {18'd0, sat_code};
         19: seen = decision_table;
-        20: seen = {15'd0, ro_zs, 1'b0, ro_latency, 1'b0, ro_pre, 1'b0, ro_window};
+        20: seen = {14'd0, ro_compress, ro_zs, 1'b0, ro_latency, 1'b0, ro_pre, 1'b0, ro_window};
         21: seen = {11'd0, busy_queue, busy_level};
         22: seen = {8'd0, tp_delay, 4'd0, tp_crossing};
         23: seen = {tp_spacing, tp_count};

@@ -33,6 +33,7 @@ module eb_timing_tb;
   logic [          2:0] ro_pre = 3'd2;
   logic [          6:0] ro_latency = 7'd40;
   logic                 ro_zs = 1'b0;
+  logic                 ro_compress = 1'b0;
   logic [         23:0] set_limits = 24'd0;
   logic                 input_mode = 1'b0;
   logic                 bp_req_valid = 1'b0;
@@ -56,6 +57,7 @@ module eb_timing_tb;
   wire  [          2:0] acc_pre;
   wire  [          6:0] acc_latency;
   wire                  acc_zs;
+  wire                  acc_compress;
   wire  [         11:0] orbit_length_active;
   wire                  synchronized;
   wire                  commit_pending;
@@ -90,6 +92,7 @@ module eb_timing_tb;
       .ro_pre             (ro_pre),
       .ro_latency         (ro_latency),
       .ro_zs              (ro_zs),
+      .ro_compress        (ro_compress),
       .set_limits         (set_limits),
       .input_mode         (input_mode),
       .bp_req_valid       (bp_req_valid),
@@ -113,6 +116,7 @@ module eb_timing_tb;
       .acc_pre            (acc_pre),
       .acc_latency        (acc_latency),
       .acc_zs             (acc_zs),
+      .acc_compress       (acc_compress),
       .orbit_length_active(orbit_length_active),
       .synchronized       (synchronized),
       .commit_pending     (commit_pending),

@@ -315,7 +315,7 @@ module eb_top_smoke_tb #(
     events++;
     trailer = beats[$];
     if (beats.size() != EVENT_BEATS) fail($sformatf("event of %0d beats", beats.size()));
-    if (beats[0][63:48] != 16'hEB03) fail($sformatf("event header %h", beats[0]));
+    if (beats[0][63:48] != 16'hEB04) fail($sformatf("event header %h", beats[0]));
     if (beats[0][39:16] != 24'd0 || beats[0][47:40] != 8'd0) fail("event number or ECR count");
     if (beats[0][11:0] != l1a_crossing) fail($sformatf("event crossing %0d", beats[0][11:0]));
     if (beats[1][63:56] != 8'(CHANNELS) || beats[1][55:53] != 3'd5 || beats[1][52:50] != 3'd2 ||
