@@ -198,7 +198,7 @@ Chip-level connections
 ``eb_timing`` sends accepts to ``eb_readout`` one per cycle. Each accept carries
 the event number, ECR count, crossing number, index, test-pulse flag and the
 readout settings active when it arrived (window, pre-samples, latency, zero
-suppression, after clamping). An internal and an external accept in one cycle
+suppression and compression, after clamping). An internal and an external accept in one cycle
 leave in two cycles, external first, each stamped with the values of the cycle
 it arrived in.
 
@@ -217,6 +217,70 @@ Each slice sends its sample word at offset 24 and its result word and tower ET
 at offset 79 to the chip-level units. In a given cycle every slice presents the
 same channel slot ``c``, so the chip units see global channels ``15s + c`` for
 all ``s`` together.
+
+Compressed records
+~~~~~~~~~~~~~~~~~~
+
+Compression only changes how ``eb_event_out`` turns records into beats. The
+copy engine, the derandomizer, the reservation and ``busy`` work as before, so
+the derandomizer always holds uncompressed rows, and an event costs the same
+words in both forms. The compress bit rides with the other stamped settings
+from ``eb_timing`` through the accept queue, the run FIFO and the descriptor
+to the output stage, and is part of the run key.
+
+The record stage picks one record per cycle, as before. For an uncompressed
+event it hands the record to the halfword line of ``eb_event_pack``. For a
+compressed one it hands it to ``eb_comp_encoder``, which codes it in a fixed
+pipeline, and the codes go on to ``eb_comp_pack``. The packer appends them to
+a bit buffer and offers whole 64-bit beats to the stream FIFO of
+``eb_event_pack``, the same four-entry FIFO that takes the header and trailer
+beats. Its beats count in the event's beat count like those of the halfword
+line.
+
+.. list-table:: Path of a compressed record
+   :header-rows: 1
+
+   * - Step
+     - Unit
+     - Moves when
+   * - record picked from the slice buffer
+     - ``eb_event_out`` record stage
+     - ``hold`` low
+   * - record coded (option chosen, fields placed)
+     - ``eb_comp_encoder``, every stage
+     - ``hold`` low
+   * - code appended to the bit buffer
+     - ``eb_comp_pack``
+     - ``hold`` low
+   * - beat into the stream FIFO
+     - ``eb_event_pack``
+     - FIFO has room, no header or trailer beat waiting, halfword line empty
+
+``hold`` is a register of the packer. It is set when the packer holds more
+than a beat, so a code can always be taken while it is low. We drive the
+encoder's ``advance`` and the record stage's advance from ``!hold`` during a
+compressed event, so the whole path stops and starts together and nothing in
+it needs a ready of its own. The packer's ``beat_ready`` comes from the FIFO
+count and the sequencer state, both registers. There is therefore no
+combinational path from ``m_axis_tready`` to the record stage or the encoder
+enables, which matters because that enable reaches every pipeline register of
+the encoder.
+
+A body is done when the record stage has finished every slice and holds no
+record, the encoder reports ``out_busy`` low and the packer is empty. For a
+compressed event the sequencer raises the packer's ``flush`` once the first two
+hold in the body state, and the packer then sends its last partial beat padded
+with zeros. Only after that beat has left the packer does the trailer go out.
+With no records (an empty event, or zero suppression with no channel passing)
+the packer is empty from the start, and the event is 3 beats as before.
+
+The trailer of a compressed event carries the number of records in bits 23:16.
+A counter in ``eb_event_out`` clears when the descriptor is taken and counts
+every record that the record stage picks, so it includes exactly the records
+that zero suppression lets through. Uncompressed events send zero there. For
+example, an event with ``W`` = 5, zero suppression on and 12 passing channels
+sends 12 in the trailer in the compressed form, and 0 in the uncompressed one,
+where its 12 records take 21 beats.
 
 Coefficient sets
 ----------------
