@@ -16,6 +16,7 @@ module eb_accept_queue_formal #(
     input logic [    `EB_WINDOW_W-1:0] pre,
     input logic [`EB_RO_LATENCY_W-1:0] latency,
     input logic                        zs,
+    input logic                        compress,
     input logic                        epoch_tick,
     input logic                        take,
     input logic [ `EB_ECR_COUNT_W-1:0] watch_ecr  [2],
@@ -71,6 +72,7 @@ module eb_accept_queue_formal #(
   wire [         `EB_WINDOW_W-1:0] head_pre;
   wire [     `EB_RO_LATENCY_W-1:0] head_latency;
   wire                             head_zs;
+  wire                             head_compress;
   wire                             head_accept_lost;
   wire                             head_stale;
   wire [          `EB_EVENT_W-1:0] run_event;
@@ -81,6 +83,7 @@ module eb_accept_queue_formal #(
   wire [         `EB_WINDOW_W-1:0] run_pre;
   wire [     `EB_RO_LATENCY_W-1:0] run_latency;
   wire                             run_zs;
+  wire                             run_compress;
   wire                             run_accept_lost;
   wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
   wire                             overflow;
@@ -103,6 +106,7 @@ module eb_accept_queue_formal #(
       .acc_pre         (pre),
       .acc_latency     (latency),
       .acc_zs          (zs),
+      .acc_compress    (compress),
       .item_valid      (item_valid),
       .item_is_run     (item_is_run),
       .head_event      (head_event),
@@ -114,6 +118,7 @@ module eb_accept_queue_formal #(
       .head_pre        (head_pre),
       .head_latency    (head_latency),
       .head_zs         (head_zs),
+      .head_compress   (head_compress),
       .head_accept_lost(head_accept_lost),
       .head_stale      (head_stale),
       .queue_pop       (queue_pop),
@@ -125,6 +130,7 @@ module eb_accept_queue_formal #(
       .run_pre         (run_pre),
       .run_latency     (run_latency),
       .run_zs          (run_zs),
+      .run_compress    (run_compress),
       .run_accept_lost (run_accept_lost),
       .run_pop         (run_pop),
       .queue_count     (queue_count),
@@ -320,7 +326,7 @@ module eb_accept_queue_formal #(
   assign next_ecr = pending_valid ? pending_ecr : ecr_count_reg;
   assign newest_open = u_queue.last_is_run_reg && run_fill != '0;
 
-  logic [`EB_ECR_COUNT_W+1+2*`EB_WINDOW_W+`EB_RO_LATENCY_W:0] newest_key;
+  logic [`EB_ECR_COUNT_W+1+2*`EB_WINDOW_W+`EB_RO_LATENCY_W+1:0] newest_key;
 
   assign newest_key = {
     newest_ecr,
@@ -328,7 +334,8 @@ module eb_accept_queue_formal #(
     u_queue.run_window_mem[u_queue.newest_ptr_reg],
     u_queue.run_pre_mem[u_queue.newest_ptr_reg],
     u_queue.run_latency_mem[u_queue.newest_ptr_reg],
-    u_queue.run_zs_mem[u_queue.newest_ptr_reg]
+    u_queue.run_zs_mem[u_queue.newest_ptr_reg],
+    u_queue.run_compress_mem[u_queue.newest_ptr_reg]
   };
 
 `ifndef EB_FORMAL_NO_HELPERS
@@ -404,7 +411,7 @@ module eb_accept_queue_formal #(
       assume (accept == ((cycle_reg >= 9'd1 && cycle_reg <= 9'd5) || cycle_reg == 9'd268));
       assume (ecr_strobe == (cycle_reg >= 9'd10 && cycle_reg < 9'd266));
       assume (take == (cycle_reg >= 9'd270));
-      assume (!test_pulse && window == 3'd5 && pre == 3'd2 && latency == 7'd40 && !zs);
+      assume (!test_pulse && window == 3'd5 && pre == 3'd2 && latency == 7'd40 && !zs && !compress);
       assume (watch_ecr_reg[0] == '0 && watch_event_reg[0] == 24'd5);
       assume (watch_ecr_reg[1] == '0 && watch_event_reg[1] == 24'd9);
     end

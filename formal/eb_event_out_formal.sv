@@ -104,6 +104,7 @@ module eb_event_out_formal #(
       .desc_pre        (desc_pre),
       .desc_latency    (desc_latency),
       .desc_zs         (desc_zs),
+      .desc_compress   (1'b0),
       .desc_accept_lost(desc_accept_lost),
       .desc_count      (desc_count),
       .desc_base       (desc_base),

@@ -99,6 +99,7 @@ module eb_readout_formal #(
       .acc_pre       (pre),
       .acc_latency   (latency),
       .acc_zs        (zs),
+      .acc_compress  (1'b0),
       .busy_level    (busy_level),
       .busy_queue    (busy_queue),
       .m_axis_tdata  (m_axis_tdata),

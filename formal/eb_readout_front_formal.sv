@@ -20,6 +20,7 @@ module eb_readout_front_formal #(
     input logic [          `EB_WINDOW_W-1:0] pre,
     input logic [      `EB_RO_LATENCY_W-1:0] latency,
     input logic                              zs,
+    input logic                              compress,
     input logic                              epoch_tick,
     input logic [           `EB_INDEX_W-1:0] now_index,
     input logic [                       7:0] since_reset,
@@ -107,6 +108,7 @@ module eb_readout_front_formal #(
   wire [    `EB_WINDOW_W-1:0] head_pre;
   wire [`EB_RO_LATENCY_W-1:0] head_latency;
   wire                        head_zs;
+  wire                        head_compress;
   wire                        head_accept_lost;
   wire                        head_stale;
   wire                        queue_pop;
@@ -118,6 +120,7 @@ module eb_readout_front_formal #(
   wire [    `EB_WINDOW_W-1:0] run_pre;
   wire [`EB_RO_LATENCY_W-1:0] run_latency;
   wire                        run_zs;
+  wire                        run_compress;
   wire                        run_accept_lost;
   wire                        run_pop;
   wire [   QUEUE_COUNT_W-1:0] queue_count;
@@ -141,6 +144,7 @@ module eb_readout_front_formal #(
       .acc_pre         (pre),
       .acc_latency     (latency),
       .acc_zs          (zs),
+      .acc_compress    (compress),
       .item_valid      (item_valid),
       .item_is_run     (item_is_run),
       .head_event      (head_event),
@@ -152,6 +156,7 @@ module eb_readout_front_formal #(
       .head_pre        (head_pre),
       .head_latency    (head_latency),
       .head_zs         (head_zs),
+      .head_compress   (head_compress),
       .head_accept_lost(head_accept_lost),
       .head_stale      (head_stale),
       .queue_pop       (queue_pop),
@@ -163,6 +168,7 @@ module eb_readout_front_formal #(
       .run_pre         (run_pre),
       .run_latency     (run_latency),
       .run_zs          (run_zs),
+      .run_compress    (run_compress),
       .run_accept_lost (run_accept_lost),
       .run_pop         (run_pop),
       .queue_count     (queue_count),
@@ -191,6 +197,7 @@ module eb_readout_front_formal #(
   wire [          `EB_WINDOW_W-1:0] desc_pre;
   wire [      `EB_RO_LATENCY_W-1:0] desc_latency;
   wire                              desc_zs;
+  wire                              desc_compress;
   wire                              desc_accept_lost;
   wire [       `EB_RUN_COUNT_W-1:0] desc_count;
   wire [         DERAND_ADDR_W-1:0] desc_base;
@@ -216,6 +223,7 @@ module eb_readout_front_formal #(
       .head_pre        (head_pre),
       .head_latency    (head_latency),
       .head_zs         (head_zs),
+      .head_compress   (head_compress),
       .head_accept_lost(head_accept_lost),
       .head_stale      (head_stale),
       .queue_pop       (queue_pop),
@@ -227,6 +235,7 @@ module eb_readout_front_formal #(
       .run_pre         (run_pre),
       .run_latency     (run_latency),
       .run_zs          (run_zs),
+      .run_compress    (run_compress),
       .run_accept_lost (run_accept_lost),
       .run_pop         (run_pop),
       .desc_space      (desc_space),
@@ -256,6 +265,7 @@ module eb_readout_front_formal #(
       .desc_pre        (desc_pre),
       .desc_latency    (desc_latency),
       .desc_zs         (desc_zs),
+      .desc_compress   (desc_compress),
       .desc_accept_lost(desc_accept_lost),
       .desc_count      (desc_count),
       .desc_base       (desc_base)
@@ -271,6 +281,7 @@ module eb_readout_front_formal #(
     logic [`EB_WINDOW_W-1:0]     pre;
     logic [`EB_RO_LATENCY_W-1:0] latency;
     logic                        zs;
+    logic                        compress;
     logic                        run;
   } stamp_t;
 
@@ -279,7 +290,8 @@ module eb_readout_front_formal #(
     return first.event_number + EVENT_W'(offset) == stamp.event_number && first.ecr == stamp.ecr &&
         (first.run ? first.crossing == '0 : first.crossing == stamp.crossing) &&
         first.test_pulse == stamp.test_pulse && first.window == stamp.window && first.pre == stamp.pre &&
-        first.latency == stamp.latency && first.zs == stamp.zs && first.run == stamp.run;
+        first.latency == stamp.latency && first.zs == stamp.zs &&
+        first.compress == stamp.compress && first.run == stamp.run;
   endfunction
 
   logic admitted_item;
@@ -306,6 +318,7 @@ module eb_readout_front_formal #(
           pre: u_accept_queue.acc_pre_reg,
           latency: u_accept_queue.acc_latency_reg,
           zs: u_accept_queue.acc_zs_reg,
+          compress: u_accept_queue.acc_compress_reg,
           run: u_accept_queue.admit_new_run || admit_extend
       };
   assign described = '{
@@ -317,6 +330,7 @@ module eb_readout_front_formal #(
           pre: desc_pre,
           latency: desc_latency,
           zs: desc_zs,
+          compress: desc_compress,
           run: desc_overflow
       };
 
@@ -431,6 +445,7 @@ module eb_readout_front_formal #(
               pre: u_accept_queue.run_pre_mem[run_slot],
               latency: u_accept_queue.run_latency_mem[run_slot],
               zs: u_accept_queue.run_zs_mem[run_slot],
+              compress: u_accept_queue.run_compress_mem[run_slot],
               run: 1'b1
           };
           if (count == '0) runs_counted = 1'b0;
@@ -450,6 +465,7 @@ module eb_readout_front_formal #(
               pre: u_accept_queue.queue_pre_mem[queue_slot],
               latency: u_accept_queue.queue_latency_mem[queue_slot],
               zs: u_accept_queue.queue_zs_mem[queue_slot],
+              compress: u_accept_queue.queue_compress_mem[queue_slot],
               run: 1'b0
           };
           queue_slot += 1'b1;
@@ -476,6 +492,7 @@ module eb_readout_front_formal #(
           pre: u_copy_engine.work_pre_reg,
           latency: u_copy_engine.work_latency_reg,
           zs: u_copy_engine.work_zs_reg,
+          compress: u_copy_engine.work_compress_reg,
           run: 1'b0
       };
   assign head = '{
@@ -487,6 +504,7 @@ module eb_readout_front_formal #(
           pre: head_pre,
           latency: head_latency,
           zs: head_zs,
+          compress: head_compress,
           run: 1'b0
       };
 
@@ -494,7 +512,7 @@ module eb_readout_front_formal #(
   logic [RUN_PTR_W-1:0] newest_ptr;
   logic [ECR_W-1:0] newest_ecr;
   logic [EVENT_W-1:0] newest_next_event;
-  logic [ECR_W+1+2*`EB_WINDOW_W+`EB_RO_LATENCY_W:0] newest_key;
+  logic [ECR_W+1+2*`EB_WINDOW_W+`EB_RO_LATENCY_W+1:0] newest_key;
 
   assign newest_open = u_accept_queue.last_is_run_reg && u_accept_queue.run_fill_reg != '0;
   assign newest_ptr = u_accept_queue.newest_ptr_reg;
@@ -507,7 +525,8 @@ module eb_readout_front_formal #(
     u_accept_queue.run_window_mem[newest_ptr],
     u_accept_queue.run_pre_mem[newest_ptr],
     u_accept_queue.run_latency_mem[newest_ptr],
-    u_accept_queue.run_zs_mem[newest_ptr]
+    u_accept_queue.run_zs_mem[newest_ptr],
+    u_accept_queue.run_compress_mem[newest_ptr]
   };
 
 `ifndef EB_FORMAL_NO_HELPERS
