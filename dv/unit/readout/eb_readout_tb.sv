@@ -1285,7 +1285,13 @@ module eb_readout_tb;
       set_compress  = (block % 4 != 3);
       gap_mean      = random_range(100, 500);
       ready_percent = random_range(20, 100);
-      if (block == 7) begin
+      // one-crossing windows, so that zero suppression often leaves no record
+      if (block == 5) begin
+        set_window = 1;
+        set_pre    = 0;
+        set_zs     = 1'b1;
+        gap_mean   = 50;
+      end else if (block == 7) begin
         set_window    = 7;
         set_zs        = 1'b1;
         gap_mean      = 100;
@@ -1307,6 +1313,8 @@ module eb_readout_tb;
 
     // Overflow runs split where compression changes in a burst
     $display("[%0d] compressed overflow", cycle);
+    gap_left   = 0;
+    accepts_on = 1'b1;
     for (int burst = 0; burst < 2; burst++) begin
       random_settings();
       set_compress      = (burst == 0);
@@ -1315,9 +1323,9 @@ module eb_readout_tb;
       short_gap_percent = 50;
       tp_percent        = 0;
       ecr_percent       = 0;
-      run_cycles(random_range(100, 300));
+      run_cycles(random_range(150, 250));
       set_compress = !set_compress;
-      run_cycles(random_range(50, 150));
+      run_cycles(random_range(100, 200));
       accepts_on = 1'b0;
       stall      = 1'b0;
       run_cycles(random_range(200, 2000));
