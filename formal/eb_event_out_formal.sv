@@ -395,6 +395,7 @@ module eb_event_out_formal #(
     for (int item = 0; item < DESC_DEPTH; item++) begin
       if (item < int'(u_event_out.desc_fill_reg)) begin
         if (u_event_out.desc_count_mem[slot] == '0) descs_ok = 1'b0;
+        if (u_event_out.desc_compress_mem[slot]) descs_ok = 1'b0;
         if (!u_event_out.desc_overflow_mem[slot] && u_event_out.desc_count_mem[slot] != COUNT_W'(1))
           descs_ok = 1'b0;
         if (u_event_out.desc_overflow_mem[slot] &&
@@ -418,6 +419,9 @@ module eb_event_out_formal #(
           u_event_out.cur_data_lost_reg) && (!u_event_out.cur_overflow_reg || u_event_out.cur_crossing_reg == '0)));
       h_taken : assert (taken_reg == TALLY_W'(buffered_events) + current_events);
       h_pack_count : assert (pack_count <= 3'(PACK_DEPTH));
+      // compression is tied off here, so the encoder and code packer stay idle
+      h_uncompressed : assert (!out_active || !u_event_out.cur_compress_reg);
+      h_code_idle : assert (u_event_out.code_empty && !u_event_out.encoder_busy);
       h_buffer_framed : assert (buffer_framed);
       h_open_beats :
       assert ((out_state == O_IDLE || out_state == O_HEAD0) ? open_beats == 2'd0 :
