@@ -260,17 +260,18 @@ line.
 than a beat, so a code can always be taken while it is low. We drive the
 encoder's ``advance`` and the record stage's advance from ``!hold`` during a
 compressed event, so the whole path stops and starts together and nothing in
-it needs a ready of its own. The packer's ``beat_ready`` comes from the FIFO
-count and the sequencer state, both registers. There is therefore no
+it needs a ready of its own. The packer's ``beat_ready`` comes from registers
+only (the FIFO count, the sequencer state and the fill of the halfword line).
+There is therefore no
 combinational path from ``m_axis_tready`` to the record stage or the encoder
 enables, which matters because that enable reaches every pipeline register of
 the encoder.
 
 A body is done when the record stage has finished every slice and holds no
 record, the encoder reports ``out_busy`` low and the packer is empty. For a
-compressed event the sequencer raises the packer's ``flush`` once the first two
-hold in the body state, and the packer then sends its last partial beat padded
-with zeros. Only after that beat has left the packer does the trailer go out.
+compressed event the sequencer raises the packer's ``flush`` in the body state
+once the record stage and the encoder are both empty, and the packer then
+sends its last partial beat padded with zeros. Only after that beat has left the packer does the trailer go out.
 With no records (an empty event, or zero suppression with no channel passing)
 the packer is empty from the start, and the event is 3 beats as before.
 
