@@ -19,11 +19,13 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang -I . eb_event_pack.v eb_event_out.v eb_event_out_formal.sv --top eb_event_out_formal
+read_slang -I . eb_comp_encoder.v eb_comp_pack.v eb_event_pack.v eb_event_out.v eb_event_out_formal.sv --top eb_event_out_formal
 prep -top eb_event_out_formal
 
 [files]
 rtl/eb_defs.vh
+rtl/eb_comp_encoder.v
+rtl/eb_comp_pack.v
 rtl/eb_event_pack.v
 rtl/eb_event_out.v
 formal/eb_event_out_formal.sv

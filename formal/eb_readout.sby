@@ -24,9 +24,9 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-stream: read_slang -D EB_FORMAL_STREAM_ONLY -I . eb_ram_1r1w.sv eb_ram_1p.sv eb_pipe_mem.v eb_accept_queue.v eb_copy_engine.v eb_derand.v eb_event_pack.v eb_event_out.v eb_readout.v eb_readout_formal.sv --top eb_readout_formal
-bmc: read_slang -I . eb_ram_1r1w.sv eb_ram_1p.sv eb_pipe_mem.v eb_accept_queue.v eb_copy_engine.v eb_derand.v eb_event_pack.v eb_event_out.v eb_readout.v eb_readout_formal.sv --top eb_readout_formal
-cover: read_slang -I . eb_ram_1r1w.sv eb_ram_1p.sv eb_pipe_mem.v eb_accept_queue.v eb_copy_engine.v eb_derand.v eb_event_pack.v eb_event_out.v eb_readout.v eb_readout_formal.sv --top eb_readout_formal
+stream: read_slang -D EB_FORMAL_STREAM_ONLY -I . eb_ram_1r1w.sv eb_ram_1p.sv eb_pipe_mem.v eb_accept_queue.v eb_copy_engine.v eb_derand.v eb_comp_encoder.v eb_comp_pack.v eb_event_pack.v eb_event_out.v eb_readout.v eb_readout_formal.sv --top eb_readout_formal
+bmc: read_slang -I . eb_ram_1r1w.sv eb_ram_1p.sv eb_pipe_mem.v eb_accept_queue.v eb_copy_engine.v eb_derand.v eb_comp_encoder.v eb_comp_pack.v eb_event_pack.v eb_event_out.v eb_readout.v eb_readout_formal.sv --top eb_readout_formal
+cover: read_slang -I . eb_ram_1r1w.sv eb_ram_1p.sv eb_pipe_mem.v eb_accept_queue.v eb_copy_engine.v eb_derand.v eb_comp_encoder.v eb_comp_pack.v eb_event_pack.v eb_event_out.v eb_readout.v eb_readout_formal.sv --top eb_readout_formal
 prep -top eb_readout_formal
 
 [files]
@@ -35,6 +35,8 @@ rtl/eb_pipe_mem.v
 rtl/eb_accept_queue.v
 rtl/eb_copy_engine.v
 rtl/eb_derand.v
+rtl/eb_comp_encoder.v
+rtl/eb_comp_pack.v
 rtl/eb_event_pack.v
 rtl/eb_event_out.v
 rtl/eb_readout.v

@@ -7,6 +7,8 @@ rtl/eb_pipe_mem.v
 rtl/eb_accept_queue.v
 rtl/eb_copy_engine.v
 rtl/eb_derand.v
+rtl/eb_comp_encoder.v
+rtl/eb_comp_pack.v
 rtl/eb_event_pack.v
 rtl/eb_event_out.v
 rtl/eb_readout.v
