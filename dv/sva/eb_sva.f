@@ -19,6 +19,7 @@ dv/sva/eb_sum_checker.sv
 dv/sva/eb_cluster_checker.sv
 dv/sva/eb_invariants_checker.sv
 dv/sva/eb_readout_order_checker.sv
+dv/sva/eb_comp_checker.sv
 dv/sva/eb_align_cover.sv
 dv/sva/eb_timing_cover.sv
 dv/sva/eb_slice_cover.sv
