@@ -95,11 +95,11 @@ module eb_comp_encoder_checker #(
 
   a_length_range :
   assert property (@(posedge clk) out_valid |-> (int'(out_length) >= LENGTH_MIN && int'(out_length) <= CODE_W))
-  else $error("eb_comp_encoder: code length %0d", out_length);
+  else $error("eb_comp_encoder: code length %0d", $sampled(out_length));
 
   a_tail_zero :
   assert property (@(posedge clk) out_valid |-> ((out_code & ({CODE_W{1'b1}} >> out_length)) == '0))
-  else $error("eb_comp_encoder: code bits set past its length of %0d", out_length);
+  else $error("eb_comp_encoder: code bits set past its length of %0d", $sampled(out_length));
 
   a_held :
   assert property (@(posedge clk) (out_valid && !advance) |=> (out_valid && $stable(
@@ -111,7 +111,7 @@ module eb_comp_encoder_checker #(
 
   a_busy :
   assert property (@(posedge clk) (records != 0) |-> out_busy)
-  else $error("eb_comp_encoder: busy low with %0d records inside", records);
+  else $error("eb_comp_encoder: busy low with %0d records inside", $sampled(records));
 
 endmodule
 
@@ -143,21 +143,24 @@ module eb_comp_checker (
   // verilog_format: on
 
   // Every bit taken waits in this list until a beat sends it. A beat sends
-  // 64 bits, or after a flush the bits left, padded with zeros.
-  bit bits[$];
+  // 64 bits, or under a flush the bits left, padded with zeros. The count is
+  // a register of its own because the list changes before the properties
+  // sample it.
+  bit bits [$];
   int fill;
-  int beat_bits;
-
-  assign fill = bits.size();
-  assign beat_bits = fill < BEAT_W ? fill : BEAT_W;
 
   always_ff @(posedge clk) begin
+    int sent;
+
     if (!rst_n) begin
       bits.delete();
+      fill <= 0;
     end else begin
+      sent = 0;
       if (beat_valid && beat_ready) begin
+        sent = bits.size() < BEAT_W ? bits.size() : BEAT_W;
         for (int i = 0; i < BEAT_W; i++) begin
-          if (i < beat_bits) begin
+          if (i < sent) begin
             if (beat_data[BEAT_W-1-i] != bits[0]) begin
               $error("eb_comp_pack: beat bit %0d is %b, code bit %b expected", BEAT_W - 1 - i,
                      beat_data[BEAT_W-1-i], bits[0]);
@@ -171,6 +174,7 @@ module eb_comp_checker (
       if (code_valid && !hold) begin
         for (int i = 0; i < int'(code_length); i++) bits.push_back(code[CODE_W-1-i]);
       end
+      fill <= bits.size();
     end
   end
 
@@ -185,20 +189,20 @@ module eb_comp_checker (
 
   a_code_length :
   assert property (@(posedge clk) code_valid |-> (int'(code_length) >= LENGTH_MIN && int'(code_length) <= CODE_W))
-  else $error("eb_comp_pack: code length %0d", code_length);
+  else $error("eb_comp_pack: code length %0d", $sampled(code_length));
 
   // fill, hold and empty
   a_fill_bound :
   assert property (@(posedge clk) fill <= BUFFER_BITS)
-  else $error("eb_comp_pack: %0d bits waiting", fill);
+  else $error("eb_comp_pack: %0d bits waiting", $sampled(fill));
 
   a_hold_rule :
   assert property (@(posedge clk) hold == (fill > BEAT_W))
-  else $error("eb_comp_pack: hold %b with %0d bits waiting", hold, fill);
+  else $error("eb_comp_pack: hold %b with %0d bits waiting", $sampled(hold), $sampled(fill));
 
   a_empty_rule :
   assert property (@(posedge clk) empty == (fill == 0))
-  else $error("eb_comp_pack: empty %b with %0d bits waiting", empty, fill);
+  else $error("eb_comp_pack: empty %b with %0d bits waiting", $sampled(empty), $sampled(fill));
 
   a_beat_has_bits :
   assert property (@(posedge clk) beat_valid |-> (fill != 0))
@@ -206,7 +210,7 @@ module eb_comp_checker (
 
   a_short_beat_flushed :
   assert property (@(posedge clk) (beat_valid && fill < BEAT_W) |-> flush)
-  else $error("eb_comp_pack: beat of %0d bits offered without a flush", fill);
+  else $error("eb_comp_pack: beat of %0d bits offered without a flush", $sampled(fill));
 
   c_full_stalled :
   cover property (@(posedge clk) hold && !beat_ready);
