@@ -26,7 +26,11 @@ FORMAL_CHECKS := \
   eb_frame.cover \
   eb_cluster.prove \
   eb_cluster.slots \
-  eb_cluster.cover
+  eb_cluster.cover \
+  eb_comp.pack \
+  eb_comp.handoff \
+  eb_comp.codes \
+  eb_comp.cover
 
 formal.eb_accept_queue.ecr_wrap.depth := 280
 formal.eb_decide.cover.depth := 24
@@ -39,6 +43,8 @@ formal.eb_readout.bmc.depth := 18
 formal.eb_readout.cover.depth := 18
 formal.eb_cluster.slots.depth := 10
 formal.eb_cluster.cover.depth := 12
+formal.eb_comp.codes.depth := 11
+formal.eb_comp.cover.depth := 14
 
 # The order proof takes about 5 minutes of CPU, longer on a loaded machine.
 formal.eb_accept_queue.order_no_reuse.timeout := 900
