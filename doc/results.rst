@@ -2390,6 +2390,70 @@ run again for this draw, so for them these are the outcomes of the run of
 release 1.3, also for the rows in ``eb_frame``, the register files and
 ``eb_top``, which the object RTL changed.
 
+Compression proofs
+~~~~~~~~~~~~~~~~~~
+
+The encoder and packer of compressed events have a formal unit of their own,
+``formal/eb_comp.sby``. The rows below come from ``make
+build/formal/eb_comp.TASK/result`` with ``JOBS=2``, run in a scratch tree that
+held this branch and the encoder and packer RTL of commit 22ca7de. All four
+pass, and the times are the processor times that ``cpu_time.sh`` wrote.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Kind
+     - CPU time
+   * - ``eb_comp.pack``
+     - k-induction, depth 2
+     - 2.6 s
+   * - ``eb_comp.handoff``
+     - k-induction, depth 2
+     - 3.0 s
+   * - ``eb_comp.codes``
+     - bounded, depth 11
+     - 70.5 s
+   * - ``eb_comp.cover``
+     - cover, depth 14
+     - 10.5 s
+
+The four covers are reached by step 12: two records taken by the packer with
+``hold`` high and ``beat_ready`` low, all nine encoder stages full with
+``hold`` high and ``beat_ready`` low, a picked bit of the second code sent,
+and the short last beat of a flush sent.
+
+We first tried one bounded proof of the encoder and packer together at depth
+14, with the code bits checked at the port and nothing assumed of the codes.
+It reached step 13 after 5 minutes of CPU and gave no answer there within
+another minute, so we split it into the unbounded ``pack`` and ``handoff``
+proofs and the bounded ``codes`` check.
+
+The bound checkers ran in the unit test ``comp`` of the same RTL, in Verilator
+with seeds 1 to 3 and in the second simulator with seeds 1 and 2, and raised no
+error. The test took about 23,000 records and sent about 25,600 beats in each
+run. To check that the properties can fire, we planted six faults one at a
+time in scratch copies of the RTL. Each was caught, in simulation, in the
+proof or in both:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Caught by
+   * - ``hold`` set only above 65 waiting bits
+     - ``a_hold_rule`` in both simulators and in ``pack``
+   * - a code taken with a beat placed behind the old fill
+     - the bit comparison of the checker, ``h_tail_zero`` in ``pack``
+   * - a flush that leaves a last single bit unsent
+     - ``a_beat_offered`` in ``pack``
+   * - the encoder's output register loaded while ``advance`` is low
+     - ``a_held`` in simulation, ``a_code_held`` in ``handoff``
+   * - the encoder's ``out_valid`` one stage early
+     - ``a_stages`` in ``handoff``
+   * - every code length one bit too long
+     - the option-rule length in simulation
+
 Known issues
 ------------
 

@@ -764,7 +764,8 @@ queue is full.
 
 Formal proofs (``make formal``) cover IV-01 on ``eb_decide``, IV-02 on
 ``eb_accept_queue`` with a four-deep queue and across the whole readout, and
-IV-03 on ``eb_frame`` with four slices. The same properties are bound as
+IV-03 on ``eb_frame`` with four slices, and the bit order of compressed
+records across the encoder and packer. The same properties are bound as
 concurrent SVA in every simulation.
 
 The oversampled mode has bound checkers of its own. In odd slices they hold
@@ -826,6 +827,66 @@ end-to-end properties, which only cross-checks the wiring between the halves.
 The simulation checker (``dv/sva/eb_readout_order_checker.sv``) states the
 same properties for every accept and every descriptor, against lists of the
 stamps in flight, and checks the central index of header beat 1 as well.
+
+Compressed records
+~~~~~~~~~~~~~~~~~~
+
+The encoder and packer are checked where they meet, with ``advance = !hold``
+as the readout joins them. A record is taken when ``in_valid`` and
+``advance`` are high, and a code when ``code_valid`` is high and ``hold`` is
+low. A beat sends 64 of the bits waiting, or all of them when fewer wait and
+``flush`` is high, and every bit past them is zero. The bound checkers in
+``dv/sva/eb_comp_checker.sv`` state these properties in every simulation that
+holds the two modules:
+
+* Every record leaves the encoder after exactly ``EB_COMP_STAGES`` advances,
+  counting the one that takes it. Its length is the one the option rule of
+  the interface gives for its samples, and 17 to 140 bits, and its code bits
+  past that length are zero.
+* While ``advance`` is low, ``out_valid``, ``out_code`` and ``out_length``
+  hold, and ``out_busy`` is high while any record is inside.
+* The packer sends every bit it takes exactly once, in the order taken. The
+  checker keeps the bits in a list and compares each beat with its head,
+  padding included.
+* At most 204 bits wait, ``hold`` is high exactly when more than 64 wait,
+  and ``empty`` exactly when none does. A beat is offered only with bits
+  waiting, and one of fewer than 64 bits only while ``flush`` is high.
+* ``beat_valid`` and ``beat_data`` hold while ``beat_ready`` is low.
+
+A cover property shows the packer holding with ``beat_ready`` low.
+
+The formal harness ``formal/eb_comp_formal.sv`` proves the same packer
+properties and picks one bit of one code when the code is taken. It follows
+the bit by the number of bits ahead of it and checks it in the beat that must
+carry it. Because the solver picks the bit, the beats carry every bit taken,
+in order, with none lost or repeated. It also checks that a due beat (64 bits
+waiting, or any bit under a flush) is offered within 2 cycles, so a flush
+sends all the bits left. The flush follows the readout's use. It is raised
+only when the encoder is empty, held until every bit has been sent, and no
+record enters while it is high.
+
+A bounded proof of both modules together did not finish in reasonable time
+with the encoder's arithmetic in every step, so the work is split into three
+proofs:
+
+* ``pack`` (unbounded): the packer with free codes of 17 to 140 bits, zero
+  past their length, held while ``hold`` is high. Helpers tie the packer's
+  fill to the harness count, keep its buffer zero behind the fill and the
+  picked bit in its place.
+* ``handoff`` (unbounded): the encoder feeding the packer, with its codes
+  assumed well formed as in ``pack``. It adds the record timing, the held
+  outputs and ``out_busy`` of the encoder. A helper ties the encoder's nine
+  valid bits to the harness's copy of the pipeline.
+* ``codes`` (bounded, depth 11): without that assumption, the codes are 17 to
+  140 bits long with zeros past their length. Depth 11 takes the first record
+  after reset through all nine stages with no stall. The data registers of
+  the encoder have no reset, so the solver starts them at any value, which
+  stands for whatever earlier records left there. Every stage loads only when
+  ``advance`` is high, so a stall cannot change a code, and ``handoff`` proves
+  that the outputs hold through stalls.
+
+The cover task, at depth 14, reaches two records in the packer with
+``hold`` high and ``beat_ready`` low, and the encoder full behind it.
 
 Mutants
 ~~~~~~~
