@@ -2421,7 +2421,10 @@ pass, and the times are the processor times that ``cpu_time.sh`` wrote.
 The four covers are reached by step 12: two records taken by the packer with
 ``hold`` high and ``beat_ready`` low, all nine encoder stages full with
 ``hold`` high and ``beat_ready`` low, a picked bit of the second code sent,
-and the short last beat of a flush sent.
+and the short last beat of a flush sent. Run by hand with the free codes of
+``pack`` in place of the encoder, the same covers (but for the full encoder)
+are reached by step 3, so the assumptions of ``pack`` do not rule out a
+stalled port.
 
 We first tried one bounded proof of the encoder and packer together at depth
 14, with the code bits checked at the port and nothing assumed of the codes.
