@@ -16,5 +16,6 @@ dv/sva/eb_ram_1r1w_checker.sv
 dv/sva/eb_ram_bind.sv
 dv/sva/eb_readout_checker.sv
 dv/sva/eb_readout_order_checker.sv
+dv/sva/eb_comp_checker.sv
 dv/sva/eb_chip_cover.sv
 dv/unit/readout/eb_readout_tb.sv
