@@ -1471,6 +1471,184 @@ The setup slack of ``eb_readout`` at WC fell from 116.1 ps in release 1.3 to
 14.9 ps. The change removed one 8-bit counter and added a flag and a
 multiplexer. We did not look into the path that now sets the figure.
 
+Synthesis and layout with readout compression
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Readout compression adds the record encoder (``eb_comp_encoder``) and the code
+packer (``eb_comp_pack``) to the output stage of ``eb_readout``, and carries
+the compress setting from ``eb_regs_shadow`` through ``eb_timing`` and the
+accept queue to it. We therefore synthesized both builds again and laid out
+the three layout units whose RTL changed, ``eb_readout``, ``eb_regs`` and
+``eb_timing``. The change to ``eb_top`` itself is covered by the builds and
+the reset run of the small build. Every run below is on commit a2270d9, with
+at most four threads or cores a run, while other users' runs shared the
+machine. Each target passed at its first attempt, and no RTL, constraint or
+layout setting was changed for them. The run times are in
+``tools/README.rst``.
+
+In the synthesis table the slack is the estimate of the layout by synthesis,
+and the area of the builds includes the macros. ``eb_readout`` takes the
+parameters of the small build (``NUM_SLICES=4``), as for its layout. The rows
+of ``eb_regs`` and ``eb_timing`` come from the synthesis that their layout
+goals ran. The small build gave the same figures in its reset run
+(``make build/pnr/small/gate/result``) as in ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Make target
+     - Cells (registers)
+     - Area um²
+     - Setup slack ps
+     - Worst path
+   * - large
+     - ``make synth``
+     - 1,219,177 (319,685)
+     - 784,391
+     - 4 (met)
+     - ``u_tag_chain.stage_reg[881]`` to ``set_differs_reg[3]`` of the
+       filter in slice 4 (3.8)
+   * - small
+     - ``make synth``
+     - 358,267 (96,511)
+     - 209,088
+     - 4 (met)
+     - ``u_tag_chain.stage_reg[882]`` to ``set_differs_reg[3]`` of the
+       filter in slice 3 (3.8)
+   * - ``eb_readout``
+     - ``make build/synth/eb_readout/result``
+     - 52,211 (16,774)
+     - 22,327
+     - 1 (met)
+     - ``u_accept_queue.queue_rd_ptr_reg[1]`` to
+       ``u_copy_engine.work_central_reg[11]`` (0.6)
+   * - ``eb_comp_encoder``
+     - ``make build/synth/eb_comp_encoder/result``
+     - 10,834 (3,102)
+     - 1,598
+     - 6 (met)
+     - ``in_words[65]`` to ``diff_m_reg[4][2]`` (5.5)
+   * - ``eb_comp_pack``
+     - ``make build/synth/eb_comp_pack/result``
+     - 1,689 (213)
+     - 189
+     - 4 (met)
+     - ``flush`` to ``buffer_reg[64]`` (4.1)
+   * - ``eb_regs``
+     - ``make build/pnr/eb_regs/layout/result``
+     - 9,150 (2,885)
+     - 1,351
+     - 2 (met)
+     - ``u_axil_slave.read_addr_reg[4]`` to ``u_shadow.rate_gate_reg[4]``
+       (2.5)
+   * - ``eb_timing``
+     - ``make build/pnr/eb_timing/layout/result``
+     - 3,717 (1,094)
+     - 891
+     - 17 (met)
+     - ``bcr_strobe`` to ``orbit_count_reg[23]`` (17.2)
+
+Both builds meet, on the set compare of the filter as in earlier runs. No path
+of the readout is among the 16 that the estimate lists for either build, but
+for ``m_axis_tlast`` (221.6 ps large, 311.7 ps small). Against release 1.4 the
+small build has 13,746 cells and 3,432 registers more, and the large build
+3,430 registers more but 9,009 cells fewer, which we did not look into.
+``eb_readout`` grew by 12,944 cells and 3,423 registers, about the size of the
+encoder and the packer synthesized alone. In the readout the encoder's paths
+come next after the path from the accept queue into the copy engine, from ``pick_option_reg[1]`` to
+``field_base_reg[3]`` (1.8 ps) and from ``cur_zs_reg`` of the record stage to
+``diff_m_reg[2]`` (2.8 ps). As noted above, synthesis spends spare time on
+area, so a slack of a few picoseconds only says that the path was brought to
+the clock. The worst paths of the encoder and the packer alone start at their
+input ports, whose delays the constraints of the block set.
+
+The layout rows are printed by ``syn/layout_table.py`` from the results of
+``make build/pnr/UNIT/layout/result build/pnr/UNIT/equivalence/result
+build/pnr/UNIT/gate/result`` for each unit. They replace the rows of these
+units in the tables above for the RTL with compression.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (registers)
+     - Cell area um²
+     - WC setup / hold ps
+     - BC setup / hold ps
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Reset
+   * - ``eb_readout``
+     - 52,211 (16,774)
+     - 10,683
+     - 18.9 / 14.5
+     - 613.5 / 13.1
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_regs``
+     - 9,150 (2,885)
+     - 1,555
+     - 263.9 / 45.4
+     - 396.0 / 9.3
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_timing``
+     - 3,717 (1,094)
+     - 662
+     - 331.7 / 27.4
+     - 425.6 / 8.4
+     - 0
+     - 0
+     - pass
+     - pass
+
+All three units route with no unrouted net and no DRC violation, meet setup
+and hold at both corners and are proved equal to their RTL, and their reset
+runs pass. So does the reset run of the small build as a whole
+(``make build/pnr/small/gate/result``), where only the 64 bits of
+``m_axis_tdata`` stay unknown, as before.
+
+The setup slack of ``eb_readout`` at WC is 18.9 ps, against 14.9 ps in
+release 1.4, and it is set by the same path, from the input port
+``tag_0[16]`` through the age adder of the copy engine to ``age_reg[11]``.
+That path carries 22 hold buffers, 8 in front of the adder and 14 behind it.
+An input changes 50 ps after the ideal clock edge by the constraints, while
+the clock reaches ``age_reg`` about 448 ps late, so hold repair pads every
+path from a tag port. The worst hold is 14.5 ps at WC, from a pipeline memory
+macro to ``u_copy_engine.write_data_reg[15]`` as before, and 13.1 ps at BC,
+from ``end_head_reg[75]`` to ``near_head_reg[75]`` of the encoder, a stage
+with no logic between the registers. ``eb_regs`` has 263.9 ps of setup at WC
+(``write_hold`` to ``s_axil_awready``) and 9.3 ps of hold at BC in its rate
+meter, and ``eb_timing`` 331.7 ps (``bcr_strobe`` to ``phase_next[2]``) and
+8.4 ps in the accept entries.
+
+We also timed the compression paths by hand in OpenSTA, on the routed netlist
+of ``eb_readout`` with its extracted parasitics at WC, which gave 18.8 ps for
+the unit as a whole. The worst endpoint in the encoder has 338.1 ps
+(``diff_m_reg[3][13]`` to ``part_low_reg[0][15]``), in the packer 80.7 ps
+(from ``rst_n`` into ``buffer_reg[183]``) and in the record stage 468.3 ps.
+The packer's hold register drives the advance of every encoder stage and of
+the record stage, and the worst path from it has 665.2 ps and the worst path
+into it 365.2 ps. The fan-out of the hold therefore needs neither a register
+tree nor duplicated hold registers at this size.
+
+The cell area of the readout grew from 8,641 um² to 10,683 um². Its clock
+tree spans 272.6 ps to 519.1 ps, and after the tree 13,628 endpoints were
+short of the hold margin. The hold repair there stopped at its buffer limit,
+the repair after global routing finished the job, and the routed unit holds
+20,914 hold buffers. We followed each chain of them to the first register
+behind it. Roughly 2,150 chains lead into the encoder and the packer, 6,450
+into the accept queue and 2,800 into the buffer rows of the output stage, and
+the rest into other registers and the pipeline memory. Because we have no
+such count for the release 1.4 layout, we cannot say how much of this is new.
+A larger readout could leave hold repair short of buffers.
+
 Hold at the fast corner after the detailed route
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2454,8 +2632,11 @@ Known issues
        trigger objects, synthesis met the large build with 1.5 ps and the small
        one with 0.1 ps, both on the filter products, the layout of ``eb_frame`` met hold at BC
        with 3.7 ps on a tower lane, and after the change of its count since
-       reset ``eb_readout`` met setup at WC with 14.9 ps. An RTL change in any
-       of these units can tip them.
+       reset ``eb_readout`` met setup at WC with 14.9 ps. With compression it
+       meets with 18.9 ps on the same path, and its hold repair after the
+       clock tree stopped at its buffer limit, so the repair after global
+       routing had to finish it. An RTL change in any of these units can tip
+       them.
    * - Limits of the trigger-object checks
      - Both proofs of ``eb_cluster`` limit the element values to 0 to 15 and
        4095 and the threshold to 0 to 14 and 4095, and the proof that every
