@@ -947,6 +947,324 @@ and the fourth mutant draw were added. The run before that one stopped after
 compiled model; ``dv/mutants/run.sh`` now deletes those files once a row's
 outcome is written.
 
+Cuts after the release 1.4 run
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every run of ``test-second`` was given the C source of the reference model,
+so the second simulator compiled the model again for each of its 89 runs. The
+model is now compiled once per goal into a shared library, with the compiler
+flags that the simulator used for it (``-O1``), and every run loads that
+library. The SystemVerilog of the testbench is still compiled once a run,
+because the simulator keeps no compile between runs of a testbench that
+imports C functions or starts from a random two-state state, neither in its
+cache folder nor in its batch mode (``tools/README.rst`` has the details).
+
+The goal was timed with ``/usr/bin/time -v make test-second`` in a fresh
+build folder, counting user and system time of the whole make, before and
+after the change. The machine was shared with other work under a load of 12
+to 29, which stretches every figure, so the pair run side by side is the
+fairer comparison. A single run of ``smoke_small`` was also timed eight times
+each way, alternating.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Before (s)
+     - After (s)
+   * - Goal with 4 job slots, one run after the other
+     - 404.9
+     - 363.6
+   * - Goal with 2 job slots each, both runs at the same time
+     - 499.3
+     - 392.2
+   * - One run of ``smoke_small``, mean of eight
+     - 3.07
+     - 2.21
+
+The library itself takes about 1 s to compile. All 89 runs passed in every
+measurement, and in both pairs each run's log was the same, byte for byte,
+before and after. We expect the goal to save about 0.9 s a run, or 80 s of
+processor time in all, on a quiet machine.
+
+We also looked for testbenches that two goals build with the same flags when
+CI runs all goals together, and found none left to share. A dry run of
+``make -n`` for the test, coverage, lint, elab and formal goals together lists
+29 simulation builds, each in a folder of its own and each with its own top,
+parameters or defines. The 25 builds with counted tests are made once with
+coverage and serve both the test and the coverage goal, while the large
+builds and the planted RAM collision are made once without. Lint and
+elaboration do not build a testbench, and the second simulator compiles its
+own. Of the unchanged copies in the mutant goal, only ``frame_large`` is built
+with the same flags as in the test goal (no coverage, ``-O0``). The copy
+builds it from its own copy of ``rtl/``, so the compiler cache already serves
+its C++ (6.8 s for the test build in the earlier run above). Sharing the
+whole build would mean changing the mutant runs, which were left alone.
+
+Three other candidates were looked at and left as they are:
+
+* ``learn_crosscheck`` runs the same simulation as ``bunch_learn_small``, with
+  the model's learning dump switched on. On the instrumented small build that
+  run took 2.5 to 2.8 s of CPU either way (three times each). Reading the dump
+  from the ``bunch_learn_small`` run would tie the two checks together for
+  less than 3 s.
+* ``random_busy`` and ``pedestal_busy`` repeat the stimulus of ``random`` and
+  ``pedestal`` on purpose, so that busy is compared in a run of its own.
+* Each formal task reads and prepares its design before the solver starts.
+  In one run of the formal goal with three job slots (914 s of CPU, all 21
+  tasks passing), reading and preparing took 0.3 to 4.2 s a task and 26 s in
+  all, from the logs of those steps. Six pairs of tasks read the same design
+  with the same defines (the prove or bmc task and the cover task of
+  ``eb_decide``, ``eb_decide_pair``, ``eb_event_out``, ``eb_readout`` and
+  ``eb_readout_front``, and the slots and cover tasks of ``eb_cluster``), so
+  5.3 s of it is done a second time. The solver takes the rest, and no two
+  tasks prove the same properties at the same depth.
+
+Proofs of the equivalent mutant rows
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+In the run of release 1.4 the miter proofs were the longest mutant rows, with
+708 s of processor time for m77 and 347 s for m51. We then timed every proof
+that closes an equivalent row on its own, outside make. Each row got a folder
+with ``gold/``, a copy of ``rtl/``, and ``rtl/``, the same copy with the row's
+line changed, and ran the command that ``dv/mutants/run.sh`` gives it, timed
+by ``/usr/bin/time`` (user plus system). For m51 that is::
+
+    python3 dv/mutants/prove_seq.py --gold m51/gold --gate m51/rtl \
+      --top eb_top --param NUM_SLICES=4 --require eb_cal \
+      --keep eb_reset_tree,eb_tag_chain,eb_slice,eb_slice_array,eb_cal \
+      --zero-init --work m51/miter/eb_top FILES_OF_RTL_EB_F
+
+m22, m23 and m26 run on their module and then on the unit of their test, as
+the runner does, and m46 runs eqy, which did not change. The old and the new
+script ran side by side on each row, on this 8-core machine under a load of
+about 20, so the two columns compare with each other but not with the CI run.
+Under that load a second run of the same proof took up to half as long again,
+so the rows of less than a minute, which spend most of their time reading and
+flattening the design, show no change beyond that spread.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Top of the proof
+     - Before (s)
+     - After (s)
+   * - m22
+     - ``eb_pattern``
+     - 29
+     - 31
+   * - m23
+     - ``eb_pattern``
+     - 28
+     - 30
+   * - m26
+     - ``eb_align_lock``, then ``eb_align``
+     - 25
+     - 23
+   * - m46
+     - ``eb_sat`` (eqy)
+     - 23
+     - 23, not run again
+   * - m49
+     - ``eb_top``
+     - 49
+     - 46
+   * - m50
+     - ``eb_top``
+     - 38
+     - 35
+   * - m51
+     - ``eb_top``
+     - 167
+     - 104
+   * - m59
+     - ``eb_top``
+     - 29
+     - 28
+   * - m66
+     - ``eb_top``
+     - 103
+     - 70
+   * - m77
+     - ``eb_fir``
+     - 473
+     - 95
+   * - m144
+     - ``eb_slice``
+     - 8
+     - 8
+   * - All eleven
+     -
+     - 971
+     - 493
+
+Three changes make the difference. None of them touches the miter, which
+still compares every output of the top in every cycle after a common reset,
+and the proof is still unbounded.
+
+* ``memory_share`` merges the write ports of each array before ``memory_map``
+  turns it into registers. The reset loop of ``eb_fir`` writes each of the 60
+  coefficient entries through a port of its own, and the mapping made 855,000
+  cells of them in each copy (25 s and 1.6 GB). After the merge the filter maps
+  to 38,600 cells in 1.7 s, and the miter of m77 builds in 21 s instead of
+  289 s and 8 GB. The pass only folds ports of one array together, so the
+  registers, their reset values and the order of the writes stay the same.
+* The inputs of the miter come from Yosys's ``portlist`` instead of a JSON
+  dump of the whole design, which was 166 MB for m77.
+* ABC retimes (``dretime``) and rewrites (``drw``) what register
+  correspondence leaves before pdr starts. On the AIG files of the old runs,
+  the engine alone took 18 s instead of 50 s on m66, 17 s instead of 22 s on
+  m22 and 72 s instead of 80 s on m51.
+
+A change that does show still fails the proof. m52 and m53, which
+``satdecide`` kills, give a counterexample on ``eb_cal`` in the second cycle
+after reset, and m53 with the top and kept units of m51 gives one 82 cycles
+after reset. m26 still fails on ``eb_align_lock`` before it passes on
+``eb_align``. SymbiYosys replays each counterexample on the model before
+retiming.
+
+We tried other steps and left them out. Reading the sources with
+``read_verilog -mem2reg`` built the filter in 1 s, but it changed the arrays of
+``eb_cal`` as well, and m51 then took 174 s against 132 s for the old
+script, with pdr going to frame 30 instead of 27. On the AIG files, ABC's
+``dprove`` took 14 s on m66 and 71 s on m51, and interpolation (``int``) 15 s
+and 107 s, but neither answered on m22 within 400 s. pdr with CTG handling
+(``-n -c``) took 116 s on m51, against 80 s without it. The abc engine of
+SymbiYosys must end in pdr in any case. No scope became smaller. The scope
+rows on ``eb_top`` need the tag chain and the reset tree, which hide the
+change, and the number of slices is part of the design under proof, so a top
+with fewer slices would prove something else. m77 already runs on ``eb_fir``
+with its multiplier alone.
+
+Mutant rows on one build per testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Until this change every mutant row built the whole testbench of its test on a
+copy of ``rtl/`` of its own, and 22 unchanged copies built the same
+testbenches again. The 171 rows name only 23 tests on 20 simulation builds.
+The runner now plants every row of a build in one copy behind a run-time
+select (see the verification plan, Mutants), builds that copy once, and runs
+each row and each unchanged test as one run of it. All 171 rows of the table
+fit behind a select, so ``dv/mutants/own_copy.tsv`` lists none, and the old
+path of a copy per row is left for rows that do not fit.
+
+Both runners were measured on the mutant goal alone, each on a clean clone
+with an empty ``HOME`` and so an empty compiler cache, with four job slots:
+
+.. code-block:: sh
+
+   git clone -q /work/wt/mutants /work/runs/new-mutants
+   mkdir -p /work/runs/emptyhome-new
+   HOME=/work/runs/emptyhome-new JOBS=4 /work/runs/measure.sh \
+     /work/runs/new-mutants new-mutants -- make mutants JOBS=4
+
+``measure.sh`` times the command with ``/usr/bin/time`` and samples the size
+of ``build/`` with ``du`` every 20 s. The old runner ran on commit 1375706 and
+the first version of the new one on commit 53bef7b, at the same time on this
+8-core machine, which other work kept at a load of about 20. Commit 3a96296,
+which trims each build to its simulator and compiles the cluster copy at
+``-O1`` (see below), ran in the same way after both had ended, at a load of 3
+to 12. Every run passed all 171 rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runner
+     - Wall time
+     - Processor time (user + system)
+     - Peak size of ``build/``
+     - Summary of the goal
+   * - a copy per row (1375706)
+     - 3,030 s
+     - 4,542 s (3,894 + 648)
+     - 3.15 GB
+     - 3,982 s in the rows, 556 s in the unchanged copies
+   * - a copy per build (53bef7b)
+     - 2,144 s
+     - 2,161 s (2,029 + 132)
+     - 3.66 GB
+     - 1,457 s in the rows, 697 s in the builds and unchanged runs
+   * - a copy per build, trimmed (3a96296), lighter load
+     - 703 s
+     - 1,870 s (1,725 + 145)
+     - 1.29 GB
+     - 1,206 s in the rows, 659 s in the builds and unchanged runs
+
+Run side by side under the same load, the new runner took 48 % of the
+processor time of the old one. Most of what is left is the equivalence
+proofs, which are the same work as before. The 11 proved rows took 1,068 s
+(983 s in the old run), m77 alone 472 s. The 158 killed rows took 375 s
+against 2,975 s, and the 20 builds took 616 s. The first version had the
+larger peak disk, because every planted build kept its objects until its last
+row was done, while the old runner deleted the objects of a row as soon as its
+outcome was written. The runner now deletes the objects once a build is done
+and keeps only the simulator, which is 1.4 MB for the cluster testbench
+against 162 MB for its whole build folder. In the run of 3a96296 the killed
+rows took 269 s, the proved rows 922 s and the builds 594 s. Its lighter load
+makes its figures smaller than they would be beside the old runner, so they
+are not compared with the 4,542 s.
+
+In each of the runs of the new runner, every row got the same verdict from
+the same test as in the old run: 158 killed,
+11 proved equivalent (one by eqy, three by a miter proof from reset, seven by
+a miter proof on the wider top of ``scopes.tsv``) and two waived (m19, m65).
+All 23 unchanged runs passed in every run. The first line of the outcome was
+the same text as in the old run in 169 rows. In m170 and m171 the same checker of ``cluster``
+failed at the same time (513 ns) in another instance of its generate loop,
+``g_column[2].g_slot[2]`` against ``g_column[0].g_slot[1]``. Several
+instances fail in that cycle, and the planted code presumably changes the
+order in which the simulator evaluates them.
+
+With one build per test, the optimization level of a build was weighed again.
+Each testbench was built from an empty cache on one thread, and its test was
+run three times through make (processor time, the mean of the three runs):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Rows
+     - Build at -O0 / -O1
+     - Run at -O0 / -O1
+   * - ``cluster``
+     - 25
+     - 36 s / 41 s
+     - 3.7 s / 0.4 s
+   * - ``tb_small`` (``sets_random_small``)
+     - 9
+     - 117 s / 165 s
+     - 18.6 s / 3.1 s
+   * - ``fir``
+     - 7
+     - 42 s / 57 s
+     - 5.8 s / 4.0 s
+   * - ``satdecide``
+     - 9
+     - 34 s / 41 s
+     - 2.0 s / 0.6 s
+   * - ``spy``
+     - 6
+     - 27 s / 30 s
+     - 0.8 s / 0.4 s
+   * - ``subtime``
+     - 12
+     - 25 s / 27 s
+     - 0.3 s / 0.2 s
+
+Only ``cluster`` gains clearly, so its copy is now compiled at ``-O1`` and the
+others keep ``-O0``. Most rows of the small build stop within a few seconds,
+so its faster runs would not pay for the longer build.
+
+The fallbacks were tried by hand on ``crc16_step``. A row listed in
+``own_copy.tsv`` ran on a copy of its own and was killed as before. A row
+changed to text that does not compile made its planted build fail, so that row
+went to a copy of its own and was reported as not applicable because it does
+not build, and the unchanged run went to a clean copy and passed. A full disk
+was not simulated, and neither a whole CI run nor a run on two cores was made.
+The last change to the runner (7de202c) touches only its handling of a copy
+that cannot be made and ran only in that trial.
+
 Implementation
 --------------
 
@@ -2034,7 +2352,8 @@ kept.
 
 The miter proofs first merge the registers that hold equal values in both
 copies (register correspondence in ABC, once plain and once with six frames of
-induction) and then run the property engine on what is left. With the property
+induction), then retime and rewrite what is left and run the property engine
+on it (see Run times, CI run time, for the last two steps). With the property
 engine alone, m65 gave no answer from a zero start in 25 minutes and m66 took
 22 minutes on a loaded machine. With the merge, in one ``make mutants`` run
 of the table, they took 122 s and 148 s, and the other scope proofs 12 to
@@ -2568,6 +2887,27 @@ run again for this draw, so for them these are the outcomes of the run of
 release 1.3, also for the rows in ``eb_frame``, the register files and
 ``eb_top``, which the object RTL changed.
 
+Busy after reset
+~~~~~~~~~~~~~~~~
+
+The interface now fixes the cycle in which busy falls after reset,
+``T0(n) + 95`` of the 128th counted crossing ``n`` (see the interface, Readout,
+Stream and busy). The model holds busy to it exactly, and in every top-level
+test the testbench checks that busy is high up to the fall and, where the
+readout is empty, low on the fall edge. The new test ``busy_reset`` passed on
+both builds in Verilator (``busy_reset_small``, ``busy_reset_large``) and on
+the small build in the second simulator (``make test-poppy
+POPPY_TEST=busy_reset_small``), on the testbench of commit dc0f0ec. In each of
+its twelve rounds busy was high up to ``T0(n) + 94`` and low from
+``T0(n) + 95``, with ``n`` = 127 in the six rounds where no crossing of index 0
+to 127 was cut short (no BCR, a first BCR in phase 14, one in crossing 128) and
+``n`` = 128 in the six where the first BCR cut one short (phases 0, 3, 6, 9 and
+13, and the first cycle after reset). The same code then passed every
+top-level test of the list on both builds (76 tests, 152 runs), among them
+``reset``, ``reset_points``, ``reset_pulse``, ``bcr``, ``commit_first_bcr``,
+``lost_first`` and ``reset_cycles``, and ``random_busy`` and ``pedestal_busy``
+on both builds.
+
 Compression proofs
 ~~~~~~~~~~~~~~~~~~
 
@@ -2713,13 +3053,6 @@ Known issues
        raises the seed threshold only (from lower to higher), and
        ``cluster_reset`` checks one event, because the accepts before each
        reset are cut off with their events.
-   * - Busy after a first BCR that cuts a crossing short
-     - ``busy`` stays high after reset until 128 crossings are written, and
-       the readout counts a crossing when its result words of phase 14 are
-       written. The crossing that the first BCR cuts short has no phase 14,
-       so busy falls one crossing later than a count of crossings by index
-       would give. The interface does not say which count applies, and the
-       model only checks that busy is high up to crossing 128.
    * - CI processor time
      - The quiet ``.ci/run`` of release 1.4 (commit 3cc9efc, clean clone, empty
        ``HOME``, nothing else running, timed with ``time``) took 34 min 28 s on
@@ -2733,7 +3066,10 @@ Known issues
        Verification runs, CI run time) and no third. The largest remaining
        item is the rebuild of a testbench for every mutant row. In that run
        row m173 did not build because the disk had filled (the mutant copies
-       took 36 GB), and it was killed when run again alone.
+       took 36 GB), and it was killed when run again alone. The mutant rows
+       now share one build per testbench (see Run times, Mutant rows on one
+       build per testbench), which halved the processor time of the mutant
+       goal run alone. No whole CI run has been made since.
    * - CI run time
      - The quiet ``.ci/run`` of release 1.3 took 2,103 s (35 min 3 s) on an
        8-core machine, past the half hour that the requirements aim at. The
