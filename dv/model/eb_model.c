@@ -68,8 +68,13 @@
 #define TIME_LIMIT 8
 #define TIME_TIMED 5
 #define TIME_FIELD 0x3FF
-#define EVENT_VERSION 0x03
+/* Format version of every event. The environment variable EB_EVENT_VERSION sets another one for
+ * a run against RTL of an earlier format. */
+#ifndef EB_EVENT_VERSION
+#define EB_EVENT_VERSION 0x04
+#endif
 #define HEADER1_MODE 30
+#define HEADER1_COMPRESS 48
 
 enum {
     G_ORBIT_LENGTH,
@@ -95,7 +100,7 @@ static uint32_t memory_address_step(uint32_t address) {
 }
 
 static const uint32_t global_fields[NUM_GLOBALS] = {
-    0x00000FFF, 0x0000000F, 0x00003FFF, 0xFFFFFFFF, 0x00017F77, 0x001FFFFF,
+    0x00000FFF, 0x0000000F, 0x00003FFF, 0xFFFFFFFF, 0x00037F77, 0x001FFFFF,
     0x00FF0FFF, 0xFFFFFFFF, 0xFFFF03FF, 0x0000FF07, 0x00001F01,
 };
 
@@ -220,6 +225,7 @@ typedef struct {
     int pre;
     int latency;
     int zs;
+    int compress;
     int64_t central;
     int set;
     int oversampled;
@@ -366,6 +372,18 @@ struct eb_model {
     int position;
     int settled;
     int pattern_written;
+
+    /* compressed events: the latest one as decoded, and its uncompressed form as expected */
+    int event_version;
+    FILE *comp_dump;
+    uint32_t comp_options;
+    int comp_ties;
+    int comp_dec_count;
+    int comp_dec_channel[MAX_CHANNELS];
+    int comp_dec_end[MAX_CHANNELS];
+    uint16_t *comp_plain;
+    uint8_t *comp_care;
+    int comp_plain_halves;
 
     int64_t stat[NUM_STATS];
     char message[MESSAGE_SIZE];
@@ -586,7 +604,8 @@ static int orbit_length(const config_t *c) {
     return value + 1;
 }
 
-static void readout_settings(const config_t *c, int *window, int *pre, int *latency, int *zs) {
+static void readout_settings(const config_t *c, int *window, int *pre, int *latency, int *zs,
+                             int *compress) {
     uint32_t r = c->global[G_READOUT];
     int w = (int)(r & 7);
     int p = (int)((r >> 4) & 7);
@@ -599,6 +618,7 @@ static void readout_settings(const config_t *c, int *window, int *pre, int *late
     *pre = p;
     *latency = l;
     *zs = (int)((r >> 16) & 1);
+    *compress = (int)((r >> 17) & 1);
 }
 
 /* Crossing records */
@@ -1117,7 +1137,7 @@ static void take_accept(eb_model *m, int test_pulse) {
     a->event = m->event_number;
     a->ecr = (int)m->ecr_count;
     a->test_pulse = test_pulse;
-    readout_settings(c, &a->window, &a->pre, &a->latency, &a->zs);
+    readout_settings(c, &a->window, &a->pre, &a->latency, &a->zs, &a->compress);
     a->central = m->seq - a->latency;
     {
         const crossing_t *central = record_if(m, a->central);
@@ -1371,6 +1391,13 @@ eb_model *eb_model_new(int num_slices) {
     {
         const char *dump = getenv("EB_LEARN_DUMP");
         if (dump && *dump) eb_model_learn_dump(m, dump);
+        dump = getenv("EB_COMP_DUMP");
+        if (dump && *dump) eb_model_comp_dump(m, dump);
+    }
+    m->event_version = EB_EVENT_VERSION;
+    {
+        const char *version = getenv("EB_EVENT_VERSION");
+        if (version && *version) m->event_version = (int)strtol(version, NULL, 0);
     }
     return m;
 }
@@ -1383,6 +1410,9 @@ void eb_model_free(eb_model *m) {
     free(m->ring);
     free(m->status);
     eb_model_learn_dump(m, NULL);
+    eb_model_comp_dump(m, NULL);
+    free(m->comp_plain);
+    free(m->comp_care);
     free(m->bunch);
     free(m);
 }
@@ -3011,7 +3041,7 @@ static int can_join_run(const eb_model *m, int i) {
     const accept_t *b = &m->accepts[i - 1];
     return b->status == ACC_OVERFLOW && b->ecr == a->ecr && b->test_pulse == a->test_pulse &&
            b->window == a->window && b->pre == a->pre && b->latency == a->latency &&
-           b->zs == a->zs && a->event == b->event + 1 &&
+           b->zs == a->zs && b->compress == a->compress && a->event == b->event + 1 &&
            b->run_count < RUN_COUNT_MAX;
 }
 
@@ -3074,6 +3104,251 @@ static uint16_t halfword(const uint64_t *beats, int h) {
     return (uint16_t)(beats[2 + h / 4] >> (48 - 16 * (h % 4)));
 }
 
+/* Compressed records */
+#define COMP_OPTIONS 16
+#define COMP_VERBATIM 15
+#define COMP_K_MAX 13
+#define COMP_RECORD_MAX 140
+
+typedef struct {
+    uint64_t *words;
+    int capacity; /* in 64-bit words */
+    int length;   /* in bits */
+} bit_stream_t;
+
+static void bits_put(bit_stream_t *s, uint32_t value, int width) {
+    for (int i = width - 1; i >= 0; i--) {
+        int word = s->length / 64;
+        if (word >= s->capacity) {
+            int grown = s->capacity ? 2 * s->capacity : 64;
+            s->words = (uint64_t *)realloc(s->words, sizeof(uint64_t) * (size_t)grown);
+            memset(s->words + s->capacity, 0, sizeof(uint64_t) * (size_t)(grown - s->capacity));
+            s->capacity = grown;
+        }
+        if ((value >> i) & 1) s->words[word] |= 1ull << (63 - s->length % 64);
+        s->length++;
+    }
+}
+
+/* Reads width bits at *position of a stream of length bits. Returns -1 past the end. */
+static int64_t bits_get(const uint64_t *words, int length, int *position, int width) {
+    uint32_t value = 0;
+    if (*position + width > length) return -1;
+    for (int i = 0; i < width; i++, (*position)++)
+        value = (value << 1) | (uint32_t)((words[*position / 64] >> (63 - *position % 64)) & 1);
+    return value;
+}
+
+static uint32_t comp_map(const uint16_t *words, int i) {
+    int d = (int)(words[i] & 0x3FFF) - (int)(words[i - 1] & 0x3FFF);
+    return d >= 0 ? (uint32_t)(2 * d) : (uint32_t)(-2 * d - 1);
+}
+
+static int comp_flag(const uint16_t *words, int window) {
+    for (int i = 0; i < window; i++)
+        if (words[i] & 0xC000) return 1;
+    return 0;
+}
+
+/* Length of every option, 0 for 14 */
+static void comp_lengths(int window, int zs, const uint16_t *words, int *length) {
+    int flag = comp_flag(words, window);
+    int result = words[window] != 0;
+    for (int k = 0; k <= COMP_K_MAX; k++) {
+        int bits = 8 * zs + 4 + 1 + 2 * window * flag + 14 + 1 + 16 * result;
+        for (int i = 1; i < window; i++) bits += (int)(comp_map(words, i) >> k) + 1 + k;
+        length[k] = bits;
+    }
+    length[COMP_K_MAX + 1] = 0;
+    length[COMP_VERBATIM] = 8 * zs + 4 + 16 * (window + 1);
+}
+
+/* The shortest option, the lowest on a tie. *ties counts the options that share its length. */
+static int comp_choose(int window, int zs, const uint16_t *words, int *ties) {
+    int length[COMP_OPTIONS];
+    int best = 0;
+    comp_lengths(window, zs, words, length);
+    for (int k = 1; k < COMP_OPTIONS; k++)
+        if (length[k] && length[k] < length[best]) best = k;
+    if (ties) {
+        *ties = 0;
+        for (int k = 0; k < COMP_OPTIONS; k++) *ties += length[k] == length[best];
+    }
+    return best;
+}
+
+static int comp_encode(bit_stream_t *s, int window, int zs, int channel, const uint16_t *words) {
+    int option = comp_choose(window, zs, words, NULL);
+    if (zs) bits_put(s, (uint32_t)channel, 8);
+    bits_put(s, (uint32_t)option, 4);
+    if (option == COMP_VERBATIM) {
+        for (int i = 0; i <= window; i++) bits_put(s, words[i], 16);
+        return option;
+    }
+    int flag = comp_flag(words, window);
+    bits_put(s, (uint32_t)flag, 1);
+    if (flag)
+        for (int i = 0; i < window; i++) bits_put(s, words[i] >> 14, 2);
+    bits_put(s, words[0] & 0x3FFF, 14);
+    for (int i = 1; i < window; i++) {
+        uint32_t mapped = comp_map(words, i);
+        uint32_t q = mapped >> option;
+        for (uint32_t j = 0; j < q; j++) bits_put(s, 0, 1);
+        bits_put(s, 1, 1);
+        if (option) bits_put(s, mapped & ((1u << option) - 1), option);
+    }
+    bits_put(s, words[window] != 0, 1);
+    if (words[window]) bits_put(s, words[window], 16);
+    return option;
+}
+
+/* Decodes one record at *position. Returns its option, or -1 with a reason. */
+static int comp_decode(const uint64_t *stream, int length, int *position, int window, int zs,
+                       int *channel, uint16_t *words, const char **reason) {
+    int64_t v;
+    *reason = "the stream ends inside the record";
+    if (zs) {
+        if ((v = bits_get(stream, length, position, 8)) < 0) return -1;
+        *channel = (int)v;
+    }
+    if ((v = bits_get(stream, length, position, 4)) < 0) return -1;
+    int option = (int)v;
+    if (option == COMP_K_MAX + 1) {
+        *reason = "option 14";
+        return -1;
+    }
+    if (option == COMP_VERBATIM) {
+        for (int i = 0; i <= window; i++) {
+            if ((v = bits_get(stream, length, position, 16)) < 0) return -1;
+            words[i] = (uint16_t)v;
+        }
+        return option;
+    }
+    int64_t flag = bits_get(stream, length, position, 1);
+    if (flag < 0) return -1;
+    for (int i = 0; i < window; i++) {
+        words[i] = 0;
+        if (flag) {
+            if ((v = bits_get(stream, length, position, 2)) < 0) return -1;
+            words[i] = (uint16_t)(v << 14);
+        }
+    }
+    if ((v = bits_get(stream, length, position, 14)) < 0) return -1;
+    int x = (int)v;
+    words[0] |= (uint16_t)x;
+    for (int i = 1; i < window; i++) {
+        uint32_t q = 0;
+        for (;;) {
+            if ((v = bits_get(stream, length, position, 1)) < 0) return -1;
+            if (v) break;
+            if (++q > (32766u >> option)) {
+                *reason = "a quotient beyond the largest difference";
+                return -1;
+            }
+        }
+        uint32_t low = 0;
+        if (option && (v = bits_get(stream, length, position, option)) < 0) return -1;
+        if (option) low = (uint32_t)v;
+        uint32_t mapped = (q << option) | low;
+        int d = (mapped & 1) ? -(int)((mapped + 1) / 2) : (int)(mapped / 2);
+        x += d;
+        if (x < 0 || x > 0x3FFF) {
+            *reason = "a difference that leaves the 14-bit range";
+            return -1;
+        }
+        words[i] |= (uint16_t)x;
+    }
+    int64_t result = bits_get(stream, length, position, 1);
+    if (result < 0) return -1;
+    words[window] = 0;
+    if (result) {
+        if ((v = bits_get(stream, length, position, 16)) < 0) return -1;
+        words[window] = (uint16_t)v;
+    }
+    return option;
+}
+
+static void put_halfword(uint64_t *beats, int h, uint16_t value) {
+    beats[2 + h / 4] |= (uint64_t)value << (48 - 16 * (h % 4));
+}
+
+int eb_model_compress_record(int window, int zs, int channel, const uint16_t *words,
+                             uint64_t *bits, int *option) {
+    bit_stream_t s = {0};
+    int chosen = comp_encode(&s, window, zs, channel, words);
+    int words_used = (s.length + 63) / 64;
+    for (int i = 0; i < words_used; i++) bits[i] = s.words[i];
+    if (option) *option = chosen;
+    int length = s.length;
+    free(s.words);
+    return length;
+}
+
+int eb_model_decompress_event(const uint64_t *beats, int count, uint64_t *out, int capacity) {
+    if (count < 3 || !((beats[1] >> 48) & 1)) return -1;
+    int channels = (int)(beats[1] >> 56);
+    int window = (int)((beats[1] >> 53) & 7);
+    int zs = (int)((beats[1] >> 49) & 1);
+    int records = (int)((beats[count - 1] >> 16) & 0xFF);
+    int per = window + 1 + zs;
+    int halves = records * per;
+    int plain = 3 + (halves + 3) / 4;
+    int position = 0, previous = -1;
+    if (window < 1 || plain > capacity) return -1;
+    memset(out, 0, sizeof(uint64_t) * (size_t)plain);
+    out[0] = beats[0];
+    out[1] = beats[1] & ~(1ull << 48);
+    for (int r = 0; r < records; r++) {
+        uint16_t words[8];
+        const char *reason;
+        int channel = r;
+        if (comp_decode(beats + 2, (count - 3) * 64, &position, window, zs, &channel, words,
+                        &reason) < 0)
+            return -1;
+        if (channel <= previous || channel >= channels) return -1;
+        previous = channel;
+        int h = r * per;
+        if (zs) put_halfword(out, h++, (uint16_t)channel);
+        for (int i = 0; i <= window; i++) put_halfword(out, h++, words[i]);
+    }
+    out[plain - 1] = (beats[count - 1] & ~0xFFFFFFull) | (uint64_t)plain;
+    return plain;
+}
+
+int eb_model_compress_event(const uint64_t *beats, int count, uint64_t *out, int capacity) {
+    if (count < 3 || ((beats[1] >> 48) & 1)) return -1;
+    int window = (int)((beats[1] >> 53) & 7);
+    int zs = (int)((beats[1] >> 49) & 1);
+    int per = window + 1 + zs;
+    int halves = (count - 3) * 4;
+    int channels = (int)(beats[1] >> 56);
+    int records = 0, previous = -1;
+    bit_stream_t s = {0};
+    if (window < 1) return -1;
+
+    /* the zero padding of a zero-suppressed event would read as channel 0 again */
+    for (int h = 0; h + per <= halves; h += per) {
+        uint16_t words[8];
+        int channel = zs ? halfword(beats, h) : records;
+        if (zs ? channel <= previous : records == channels) break;
+        for (int i = 0; i <= window; i++) words[i] = halfword(beats, h + zs + i);
+        comp_encode(&s, window, zs, channel, words);
+        previous = channel;
+        records++;
+    }
+
+    int total = 3 + (s.length + 63) / 64;
+    if (total > capacity) {
+        free(s.words);
+        return -1;
+    }
+    out[0] = beats[0];
+    out[1] = beats[1] | (1ull << 48);
+    for (int i = 0; i < total - 3; i++) out[2 + i] = s.words[i];
+    out[total - 1] = (beats[count - 1] & ~0xFFFFFFull) | ((uint64_t)records << 16) | (uint64_t)total;
+    free(s.words);
+    return total;
+}
 /* The pipeline memory holds no defined sample or result word of the crossing of the first BCR
  * after reset for a channel that had no sample in it, so those words are not compared, and with
  * zero suppression such a channel may or may not pass unless a defined word decides it. */
@@ -3182,6 +3457,190 @@ static int compare_records(eb_model *m, accept_t *a, const uint64_t *beats, int 
     return errors;
 }
 
+/* A compressed event is decoded into its uncompressed form, which is held to the expected records
+ * like any other event, and the expected records are then coded again and compared bit for bit
+ * with what was sent. Words and zero-suppression decisions that the model leaves free are taken
+ * from the decoded event before the coding, so only the code itself is judged there. Returns the
+ * errors found and sets the record count that the trailer must carry. */
+static int compare_compressed(eb_model *m, accept_t *a, const uint64_t *beats, int count,
+                              int *records_expected) {
+    int window = a->window, zs = a->zs, per = window + 1;
+    int stream_bits = (count - 3) * 64;
+    int records = (int)((beats[count - 1] >> 16) & 0xFF);
+    int position = 0, previous = -1, errors = 0, decoded = 0;
+    uint16_t *seen = (uint16_t *)calloc((size_t)(m->channels * per), sizeof(uint16_t));
+    uint8_t *present = (uint8_t *)calloc((size_t)m->channels, 1);
+
+    /* decode */
+    m->comp_dec_count = 0;
+    m->comp_options = 0;
+    m->comp_ties = 0;
+    for (int r = 0; r < records; r++) {
+        uint16_t words[8];
+        const char *reason;
+        int channel = r;
+        int start = position;
+        int option = comp_decode(beats + 2, stream_bits, &position, window, zs, &channel, words,
+                                 &reason);
+        if (option < 0) {
+            mismatch(m, "event %u: record %d of %d (from bit %d) cannot be decoded: %s", a->event,
+                     r, records, start, reason);
+            errors++;
+            break;
+        }
+        if (channel <= previous || channel >= m->channels) {
+            mismatch(m, "event %u: record %d carries channel %d after channel %d", a->event, r,
+                     channel, previous);
+            errors++;
+            break;
+        }
+        int ties;
+        comp_choose(window, zs, words, &ties);
+        m->comp_options |= 1u << option;
+        if (window > 1 && ties > 1) m->comp_ties++;
+        if (option == COMP_VERBATIM) m->stat[EB_STAT_COMP_VERBATIM]++;
+        if (window > 1 && ties > 1) m->stat[EB_STAT_COMP_TIES]++;
+        memcpy(seen + channel * per, words, sizeof(uint16_t) * (size_t)per);
+        present[channel] = 1;
+        m->comp_dec_channel[decoded] = channel;
+        m->comp_dec_end[decoded] = position;
+        decoded++;
+        previous = channel;
+    }
+    m->comp_dec_count = decoded;
+
+    /* rebuild the uncompressed event and compare it with the expected records */
+    int halves = decoded * (per + zs);
+    int plain_count = 3 + (halves + 3) / 4;
+    uint64_t *plain = (uint64_t *)calloc((size_t)plain_count, sizeof(uint64_t));
+    plain[0] = beats[0];
+    plain[1] = beats[1] & ~(1ull << 48);
+    for (int r = 0, h = 0; r < decoded; r++) {
+        int channel = m->comp_dec_channel[r];
+        if (zs) put_halfword(plain, h++, (uint16_t)channel);
+        for (int i = 0; i < per; i++) put_halfword(plain, h++, seen[channel * per + i]);
+    }
+    plain[plain_count - 1] = (beats[count - 1] & ~0xFFFFFFull) | (uint64_t)plain_count;
+    if (errors == 0) errors += compare_records(m, a, plain, plain_count);
+
+    /* the expected compressed form, with the free words and decisions as decoded */
+    bit_stream_t expect = {0};
+    int expected_records = 0;
+    free(m->comp_plain);
+    m->comp_plain = (uint16_t *)calloc((size_t)(m->channels * (per + 1)), sizeof(uint16_t));
+    m->comp_care = (uint8_t *)realloc(m->comp_care, (size_t)(m->channels * (per + 1)));
+    m->comp_plain_halves = 0;
+    for (int g = 0; g < m->channels; g++) {
+        uint16_t words[8];
+        int send = 1;
+        if (zs) {
+            send = a->pass[g] == PASS_EITHER || a->result_free[g] ? present[g] : a->pass[g];
+        }
+        if (!send) continue;
+        int h = m->comp_plain_halves;
+        if (zs) {
+            m->comp_plain[h] = (uint16_t)g;
+            m->comp_care[h++] = 1;
+        }
+        for (int i = 0; i < per; i++) {
+            int free_word = word_undefined(m, a, g, i) || (i == window && a->result_free[g]);
+            words[i] = a->expect[g * per + i];
+            if (free_word && present[g]) words[i] = seen[g * per + i];
+            m->comp_plain[h] = words[i];
+            m->comp_care[h++] = (uint8_t)!free_word;
+        }
+        m->comp_plain_halves = h;
+        comp_encode(&expect, window, zs, g, words);
+        expected_records++;
+    }
+    *records_expected = expected_records;
+
+    int expected_count = 3 + (expect.length + 63) / 64;
+    int compared = count < expected_count ? count : expected_count;
+    for (int b = 0; b < compared - 3 && errors < 8; b++) {
+        uint64_t want = expect.words ? expect.words[b] : 0;
+        if (beats[2 + b] == want) continue;
+        uint64_t diff = beats[2 + b] ^ want;
+        int bit = 64 * b;
+        while (!((diff >> (63 - bit % 64)) & 1)) bit++;
+        int r = 0;
+        while (r < decoded && m->comp_dec_end[r] <= bit) r++;
+        mismatch(m, "event %u (accept edge %lld, crossing %d, window %d%s): record beat %d "
+                    "expected %016llx seen %016llx, first differing bit %d (%s)",
+                 a->event, (long long)a->cycle, a->crossing, window,
+                 zs ? ", zero suppression" : "", b, (unsigned long long)want,
+                 (unsigned long long)beats[2 + b], bit,
+                 bit >= expect.length  ? "padding"
+                 : r < decoded ? "in a decoded record"
+                               : "after the decoded records");
+        errors++;
+        break;
+    }
+    if (count != expected_count) {
+        mismatch(m, "event %u: %d beats, expected %d for %d compressed records of %d bits",
+                 a->event, count, expected_count, expected_records, expect.length);
+        errors++;
+    }
+
+    m->stat[EB_STAT_COMP_EVENTS]++;
+    m->stat[EB_STAT_COMP_RECORDS] += decoded;
+    m->stat[EB_STAT_COMP_BITS] += decoded ? m->comp_dec_end[decoded - 1] : 0;
+    m->stat[EB_STAT_COMP_BEATS] += count - 3;
+    m->stat[EB_STAT_COMP_PLAIN_BEATS] += plain_count - 3;
+    free(expect.words);
+    free(plain);
+    free(seen);
+    free(present);
+    return errors;
+}
+
+/* The compressed event as sent and the uncompressed event of its accept as the model expects
+ * it, with a mask of the bits that the model fixes */
+static void comp_dump_event(eb_model *m, const uint64_t *beats, int count, uint64_t header0,
+                            uint64_t header1, uint64_t trailer) {
+    FILE *f = m->comp_dump;
+    int halves = m->comp_plain_halves;
+    int plain = 3 + (halves + 3) / 4;
+    fprintf(f, "event %u %d\nseen", (uint32_t)((beats[0] >> 16) & 0xFFFFFF),
+            (int)((beats[0] >> 40) & 0xFF));
+    for (int b = 0; b < count; b++) fprintf(f, " %016llx", (unsigned long long)beats[b]);
+    fprintf(f, "\nplain %016llx %016llx", (unsigned long long)header0,
+            (unsigned long long)(header1 & ~(1ull << 48)));
+    for (int b = 0; b < plain - 3; b++) {
+        uint64_t word = 0;
+        for (int h = 4 * b; h < 4 * b + 4 && h < halves; h++)
+            word |= (uint64_t)m->comp_plain[h] << (48 - 16 * (h % 4));
+        fprintf(f, " %016llx", (unsigned long long)word);
+    }
+    fprintf(f, " %016llx\ncare ffffffffffffffff ffffffffffffffff",
+            (unsigned long long)((trailer & ~0xFFFFFFull) | (uint64_t)plain));
+    for (int b = 0; b < plain - 3; b++) {
+        uint64_t word = 0;
+        for (int h = 4 * b; h < 4 * b + 4; h++)
+            if (h >= halves || m->comp_care[h]) word |= 0xFFFFull << (48 - 16 * (h % 4));
+        fprintf(f, " %016llx", (unsigned long long)word);
+    }
+    fprintf(f, " ffffffffffffffff\n");
+}
+
+int eb_model_comp_dump(eb_model *m, const char *path) {
+    if (m->comp_dump) fclose(m->comp_dump);
+    m->comp_dump = NULL;
+    if (!path || !*path) return 0;
+    m->comp_dump = fopen(path, "w");
+    if (!m->comp_dump) return -1;
+    fprintf(m->comp_dump, "eb-comp-dump 1 %d\n", m->channels);
+    return 0;
+}
+
+int eb_model_event_options(eb_model *m) {
+    return (int)m->comp_options;
+}
+
+int eb_model_event_ties(eb_model *m) {
+    return m->comp_ties;
+}
+
 static int check_event(eb_model *m, const uint64_t *beats, int count) {
     int errors = 0;
     uint64_t b0 = beats[0];
@@ -3195,7 +3654,7 @@ static int check_event(eb_model *m, const uint64_t *beats, int count) {
                  (unsigned long long)b0);
         return 1;
     }
-    if ((b0 >> 56) != 0xEB || ((b0 >> 48) & 0xFF) != EVENT_VERSION || ((b0 >> 12) & 0xF)) {
+    if ((b0 >> 56) != 0xEB || ((b0 >> 48) & 0xFF) != (uint64_t)m->event_version || ((b0 >> 12) & 0xF)) {
         mismatch(m, "event header beat 0 %016llx has a wrong marker, version or zero field",
                  (unsigned long long)b0);
         errors++;
@@ -3312,6 +3771,18 @@ static int check_event(eb_model *m, const uint64_t *beats, int count) {
         }
     }
 
+    /* records first, because a compressed event's record count can depend on them */
+    int records = 0;
+    m->comp_options = 0;
+    m->comp_ties = 0;
+    m->comp_dec_count = 0;
+    if (!empty && a->expect) {
+        if (a->compress)
+            errors += compare_compressed(m, a, beats, count, &records);
+        else
+            errors += compare_records(m, a, beats, count);
+    }
+
     /* header and trailer fields */
     int expected_crossing = overflow ? 0 : a->crossing;
     if ((int)(b0 & 0xFFF) != expected_crossing) {
@@ -3323,6 +3794,7 @@ static int check_event(eb_model *m, const uint64_t *beats, int count) {
                          ((a->zs && !empty) << 4) | (empty << 5);
     uint64_t expect1 = ((uint64_t)m->channels << 56) | ((uint64_t)a->window << 53) |
                        ((uint64_t)a->pre << 50) | ((uint64_t)a->zs << 49) |
+                       ((uint64_t)a->compress << HEADER1_COMPRESS) |
                        ((uint64_t)a->latency << 40) | ((uint64_t)expected_flags << 32) |
                        ((uint64_t)(empty ? 0 : a->oversampled) << HEADER1_MODE) |
                        ((uint64_t)(empty ? 0 : a->set) << 28) |
@@ -3335,7 +3807,8 @@ static int check_event(eb_model *m, const uint64_t *beats, int count) {
         errors++;
     }
     uint64_t expect_trailer = (0xE0ull << 56) | ((uint64_t)expected_flags << 48) |
-                              ((uint64_t)event << 24) | (uint64_t)count;
+                              ((uint64_t)event << 24) | ((uint64_t)records << 16) |
+                              (uint64_t)count;
     if (tr != expect_trailer || trailer_flags != flags) {
         mismatch(m, "event %u: trailer expected %016llx seen %016llx", event,
                  (unsigned long long)expect_trailer, (unsigned long long)tr);
@@ -3345,7 +3818,10 @@ static int check_event(eb_model *m, const uint64_t *beats, int count) {
         mismatch(m, "event %u is empty but has %d beats", event, count);
         errors++;
     }
-    if (!empty && a->expect) errors += compare_records(m, a, beats, count);
+    if (m->comp_dump && a->compress && !empty && a->expect)
+        comp_dump_event(m, beats, count, (0xEBull << 56) | ((uint64_t)m->event_version << 48) |
+                        ((uint64_t)ecr << 40) | ((uint64_t)event << 16) |
+                        (uint64_t)expected_crossing, expect1, expect_trailer);
     if (!empty && a->set) m->stat[EB_STAT_SET_EVENTS + a->set - 1]++;
 
     if (m->verbose)
@@ -3933,6 +4409,20 @@ static void status_layout(eb_model *m, const accept_t *a) {
     int groups = m->slices / busy_group_slices(m);
     st->layout_accept = -1;
     if (a->zs && !a->pass) return;
+    if (a->compress) {
+        /* in halfwords rounded up, so that the last bit of a group falls in the beat of its last
+         * halfword */
+        int r = 0, end = 0, before = 0;
+        for (int g = 0; g < groups; g++) {
+            while (r < m->comp_dec_count && m->comp_dec_channel[r] < (g + 1) * channels)
+                end = m->comp_dec_end[r++];
+            int through = (end + 15) / 16;
+            st->layout_halves[g] = through - before;
+            before = through;
+        }
+        st->layout_accept = (int)(a - m->accepts);
+        return;
+    }
     for (int g = 0; g < groups; g++) {
         int halves = 0;
         for (int c = g * channels; c < (g + 1) * channels; c++)

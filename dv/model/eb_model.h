@@ -117,6 +117,13 @@ int eb_model_message_length(eb_model *m);
 #define EB_STAT_PARITY_ERRORS 12
 #define EB_STAT_SET_EVENTS 13     /* 13 to 15: events with records whose central crossing has set 1 to 3 */
 #define EB_STAT_OBJECTS 16        /* trigger objects of valid frames */
+#define EB_STAT_COMP_EVENTS 17    /* compressed events with records compared */
+#define EB_STAT_COMP_RECORDS 18
+#define EB_STAT_COMP_BITS 19      /* record bits of compressed events, padding left out */
+#define EB_STAT_COMP_BEATS 20     /* record beats of compressed events */
+#define EB_STAT_COMP_PLAIN_BEATS 21 /* record beats of the same events uncompressed */
+#define EB_STAT_COMP_TIES 22      /* records with a window of 2 or more and a tie for the shortest */
+#define EB_STAT_COMP_VERBATIM 23
 int64_t eb_model_stat(eb_model *m, int which);
 
 /* Timing unit state of the current edge */
@@ -205,6 +212,27 @@ uint32_t eb_model_learn_status(eb_model *m);
 /* Write the learning dump to path (NULL or "" stops it). Returns 0, or -1 when the file cannot be
  * opened. The environment variable EB_LEARN_DUMP starts it for a new model as well. */
 int eb_model_learn_dump(eb_model *m, const char *path);
+
+/* Compressed events. eb_model_event_options gives the option values (bit k for option k) of the
+ * records of the latest event and eb_model_event_ties its records with a window of 2 or more
+ * whose shortest length two or more options share, both 0 for an event sent uncompressed. */
+int eb_model_event_options(eb_model *m);
+int eb_model_event_ties(eb_model *m);
+
+/* Write every compressed event, and the uncompressed event that the model expects for its accept
+ * with a mask of the bits it fixes, to path (NULL or "" stops it). Returns 0, or -1 when the file
+ * cannot be opened. The environment variable EB_COMP_DUMP starts it for a new model as well. */
+int eb_model_comp_dump(eb_model *m, const char *path);
+
+/* Record code. Words are the W sample words and the result word of one record. The code goes
+ * into bits from bit 63 of bits[0] on (three words at most), and its length is returned. */
+int eb_model_compress_record(int window, int zs, int channel, const uint16_t *words,
+                             uint64_t *bits, int *option);
+/* A whole event from one form to the other, header and trailer included. Return the beats
+ * written to out, or -1 for an event that is already in that form, cannot be decoded or does
+ * not fit. */
+int eb_model_compress_event(const uint64_t *beats, int count, uint64_t *out, int capacity);
+int eb_model_decompress_event(const uint64_t *beats, int count, uint64_t *out, int capacity);
 
 /* Stand-alone pieces shared with the crosscheck script */
 /* Five-tap filter over d[0..n-1] with zero history: sum[i] is the exact sum
