@@ -104,6 +104,8 @@ TOP_TESTS += os_late_errors os_skew os_set_change os_corr_one os_mode_commit os_
 TOP_TESTS += os_veto_train os_filter_commit os_first_bcr os_primary_saturated
 TOP_TESTS += cluster_maps cluster_shapes cluster_commit cluster_masked cluster_oversampled cluster_reset
 TOP_TESTS += lost_first
+TOP_TESTS += comp_windows comp_masked_saturated comp_extremes comp_empty comp_commit_burst \
+  comp_stall_verbatim comp_reset
 
 $(call sim_build, tb_small, tb, $(TB_FILES), -GNUM_SLICES=4)
 $(call sim_build, tb_large, tb, $(TB_FILES), -GNUM_SLICES=16)
@@ -114,6 +116,36 @@ $(foreach test,$(TOP_TESTS),$(call sim_test, $(test)_large, tb_large, +TEST=$(te
 BUSY_TESTS := random pedestal
 $(foreach test,$(BUSY_TESTS),$(call sim_test, $(test)_busy_small, tb_small, +TEST=$(test) +SEED=1 +STATUS_BUSY=1 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
 $(foreach test,$(BUSY_TESTS),$(call sim_test, $(test)_busy_large, tb_large, +TEST=$(test) +SEED=2 +STATUS_BUSY=1 +PULSES=$(BUILD)/pulses, $(PULSE_TABLES)))
+
+# The model holds every event to format version 4. Against RTL of version 3, which never
+# compresses, the tests that leave compression off run with EB_EVENT_VERSION=3 in the environment.
+COMP_TESTS := $(filter comp_%,$(TOP_TESTS)) throughput_comp throughput_incompressible
+$(foreach test,$(COMP_TESTS),$(eval KNOWN_FAIL.$(test)_small := the RTL sends no compressed events yet))
+$(foreach test,$(COMP_TESTS),$(eval KNOWN_FAIL.$(test)_large := the RTL sends no compressed events yet))
+KNOWN_FAIL.comp_crosscheck := the RTL sends no compressed events yet
+
+# the model's record code: the worked example of the interface, ties, the W = 1 rule and round trips
+TESTS += model_selftest
+$(BUILD)/test/model_selftest/result: dv/model/eb_model_selftest.c dv/model/eb_model.c FORCE
+	@mkdir -p $(@D)
+	@dv/scripts/run_check.sh --name model_selftest --dir $(@D) --pass-line -- \
+	  sh -c 'gcc -O2 -std=c99 -Wall -Idv/model -o $(@D)/selftest dv/model/eb_model_selftest.c \
+	    dv/model/eb_model.c && $(@D)/selftest'
+
+# the compressed events of comp_extremes decoded by dv/scripts/comp_decode.py, written from the
+# interface alone, against the uncompressed events that the model expects, from the dump that
+# the model writes where EB_COMP_DUMP points
+COMP_DUMP := $(BUILD)/test/comp_crosscheck/comp_dump.txt
+TESTS += comp_crosscheck
+$(BUILD)/test/comp_crosscheck/result: $$(call sim_dir,tb_small)/build.ok $(PULSE_TABLES) FORCE
+	@rm -f $(COMP_DUMP)
+	@dv/scripts/run_check.sh --name comp_crosscheck --dir $(@D) --pass-line \
+	  $(if $(KNOWN_FAIL.comp_crosscheck),--known-issue $(call shell_quote,$(KNOWN_FAIL.comp_crosscheck))) \
+	  --needs $(call sim_dir,tb_small)/build.ok -- \
+	  sh -c 'EB_COMP_DUMP=$(COMP_DUMP) $(call sim_dir,tb_small)/sim $(SIM_PLUSARGS) \
+	    +TEST=comp_extremes +SEED=1 +PULSES=$(BUILD)/pulses \
+	    $(call sim_run_args,comp_crosscheck,tb_small) && \
+	    $(PYTHON) dv/scripts/comp_decode.py $(COMP_DUMP)'
 
 # the model's filter and CRC against scipy.signal.lfilter and binascii.crc_hqx
 TESTS += crosscheck
@@ -163,11 +195,14 @@ $(TARGET_PULSES)/pulse_info.txt: dv/scripts/pulses.py
 TARGET_TESTS := latency latency_os throughput efficiency_unsat efficiency_sat cycle_counts efficiency_bunch
 TARGET_TESTS += efficiency_sets_unsat efficiency_sets_sat
 TARGET_TESTS += efficiency_os_unsat efficiency_os_sat time_resolution
+TARGET_TESTS += throughput_comp throughput_incompressible
 
 $(foreach test,$(TARGET_TESTS),$(call sim_test, $(test)_small, tb_small, +TEST=$(test) $(TARGET_ARGS), $(TARGET_PULSES)/pulse_info.txt))
 $(foreach test,$(TARGET_TESTS),$(call sim_test, $(test)_large, tb_large, +TEST=$(test) $(TARGET_ARGS), $(TARGET_PULSES)/pulse_info.txt))
 test.throughput_small.timeout := 900
 test.throughput_large.timeout := 900
+test.throughput_comp_small.timeout := 900
+test.throughput_comp_large.timeout := 900
 test.efficiency_bunch_large.timeout := 1800
 
 .PHONY: target-report

@@ -282,7 +282,11 @@ class eb_event_monitor;
     if (last) begin
       current.last_cycle = cycle;
       event_count++;
-      if (current.beats.size() >= 2) cov.sample_event(current.beats[1], current.beats.size());
+      if (current.beats.size() >= 2) begin
+        cov.sample_event(current.beats[1], current.beats.size());
+        cov.sample_compressed(current.beats[1], eb_model_event_options(sb.model),
+                              eb_model_event_ties(sb.model));
+      end
       if (keep_events) events.push_back(current);
       current = null;
     end

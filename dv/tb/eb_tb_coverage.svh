@@ -12,6 +12,12 @@ class eb_coverage;
   int event_beats_class;
   int event_kind;
 
+  // compressed events
+  int comp_option;
+  int comp_window;
+  int comp_zs;
+  int comp_tie;
+
   // frame
   int frame_commit;
   int frame_empty;
@@ -54,6 +60,18 @@ class eb_coverage;
     }
   endgroup
 
+  covergroup comp_option_cg;
+    chosen: coverpoint comp_option {bins k[] = {[0 : 13]}; bins verbatim = {15};}
+  endgroup
+
+  // compressed events with records
+  covergroup comp_event_cg;
+    window: coverpoint comp_window {bins w[] = {[1 : 7]};}
+    zs: coverpoint comp_zs {bins off = {0}; bins on = {1};}
+    tie: coverpoint comp_tie {bins tie = {1};}
+    window_zs: cross window, zs;
+  endgroup
+
   covergroup frame_cg;
     commit: coverpoint frame_commit {bins commit = {1};}
     empty: coverpoint frame_empty {bins empty = {1};}
@@ -89,6 +107,8 @@ class eb_coverage;
 
   function new();
     event_cg  = new;
+    comp_option_cg = new;
+    comp_event_cg  = new;
     frame_cg  = new;
     lane_cg   = new;
     parity_cg = new;
@@ -106,6 +126,20 @@ class eb_coverage;
     event_beats_class = beats <= 3 ? 0 : beats < 64 ? 1 : 2;
     event_kind = int'({header1[32], header1[33], header1[35]});
     event_cg.sample();
+  endfunction
+
+  // options is the set of option values of the event's records, bit k for option k
+  function void sample_compressed(bit [63:0] header1, int options, int ties);
+    if (!header1[48] || options == 0) return;
+    for (int k = 0; k < 16; k++) begin
+      if (!options[k]) continue;
+      comp_option = k;
+      comp_option_cg.sample();
+    end
+    comp_window = int'(header1[55:53]);
+    comp_zs = int'(header1[49]);
+    comp_tie = int'(ties > 0);
+    comp_event_cg.sample();
   endfunction
 
   function void sample_frame(bit [15:0] header, bit [7:0] tower_flags);

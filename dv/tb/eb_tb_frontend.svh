@@ -70,6 +70,7 @@ class eb_lane_driver;
     int c = fe.phase;
     bit flip = 0;
     word[13:0] = 14'(signal(fe, c, fe.seq));
+    if (fe.knobs.random_codes != 0) word[13:0] = 14'($urandom_range(0, 16383));
     if (override.exists(fe.seq * 16 + c)) begin
       word[13:0] = 14'(override[fe.seq*16+c]);
       override.delete(fe.seq * 16 + c);

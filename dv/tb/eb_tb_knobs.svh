@@ -33,6 +33,9 @@ class eb_knobs;
   int    pulse_saturated_per_mille = 0;
   int    pulse_log = 0;
 
+  // raw codes drawn uniformly from 0 to 16383 on every channel instead of the signal
+  int    random_codes = 0;
+
   // errors on the lanes
   int    parity_per_million = 0;
 

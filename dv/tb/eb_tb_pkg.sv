@@ -51,6 +51,8 @@ package eb_tb_pkg;
     longint unsigned valid_since
   );
   import "DPI-C" function int eb_model_events_pending(chandle m);
+  import "DPI-C" function int eb_model_event_options(chandle m);
+  import "DPI-C" function int eb_model_event_ties(chandle m);
   import "DPI-C" function int eb_model_finish(chandle m);
   import "DPI-C" function string eb_model_message(chandle m);
   import "DPI-C" function int eb_model_message_length(chandle m);
@@ -151,6 +153,13 @@ package eb_tb_pkg;
   localparam int STAT_PARITY_ERRORS = 12;
   localparam int STAT_SET_EVENTS = 13;  // 13 to 15 for sets 1 to 3
   localparam int STAT_OBJECTS = 16;
+  localparam int STAT_COMP_EVENTS = 17;
+  localparam int STAT_COMP_RECORDS = 18;
+  localparam int STAT_COMP_BITS = 19;
+  localparam int STAT_COMP_BEATS = 20;
+  localparam int STAT_COMP_PLAIN_BEATS = 21;
+  localparam int STAT_COMP_TIES = 22;
+  localparam int STAT_COMP_VERBATIM = 23;
 
   localparam int STICKY_LEARN_DISCARD = 7;
   localparam int BUNCH_APPLY = 0;
@@ -257,5 +266,6 @@ package eb_tb_pkg;
   `include "eb_tb_tests_os_review.svh"
   `include "eb_tb_tests_cluster.svh"
   `include "eb_tb_tests_lost_first.svh"
+  `include "eb_tb_tests_compress.svh"
 
 endpackage

@@ -592,7 +592,9 @@ class eb_test_latency extends eb_target_test;
   endfunction
 endclass
 
-// PF-02: readout at the target load with 20 % backpressure
+// PF-02: readout at the target load with 20 % backpressure. The compressed runs send the same
+// events compressed, and the incompressible one draws every raw code at random and has no busy
+// target.
 class eb_test_throughput extends eb_target_test;
   longint        run_start_seq;
   longint        accepts;
@@ -600,10 +602,15 @@ class eb_test_throughput extends eb_target_test;
   bit     [31:0] event_count;
   int            tready_per_cent = 80;
   int            accept_mean     = 40;
+  bit            compress;
+  bit            incompressible;
 
-  function new(eb_env env);
-    super.new(env, "throughput");
+  function new(eb_env env, string name = "throughput");
+    super.new(env, name);
+    compress = name != "throughput";
+    incompressible = name == "throughput_incompressible";
     crossings = knobs.num_slices == 4 ? 100000 : 20000;
+    if (incompressible) crossings = knobs.num_slices == 4 ? 20000 : 5000;
     void'($value$plusargs("CROSSINGS=%d", crossings));
     void'($value$plusargs("TARGET_TREADY=%d", tready_per_cent));
     void'($value$plusargs("TARGET_ACCEPT_MEAN=%d", accept_mean));
@@ -614,9 +621,9 @@ class eb_test_throughput extends eb_target_test;
   virtual task body();
     bit [31:0] value;
     int waited = 0;
-    full_event_beats = event_beats(5);
+    full_event_beats = compress ? 0 : event_beats(5);
 
-    env.write(REG_READOUT_CONFIG, 32'd5 | (32'd2 << 4) | (32'd80 << 8));
+    env.write(REG_READOUT_CONFIG, 32'd5 | (32'd2 << 4) | (32'd80 << 8) | (32'(compress) << 17));
     commit();
     run_crossings(knobs.orbit_length + 2);
     while (busy_fall_seq < 0 && waited < 400) begin
@@ -632,6 +639,7 @@ class eb_test_throughput extends eb_target_test;
     knobs.accept_mean = accept_mean;
     knobs.accept_min = 3;
     knobs.ecr_per_mille = 0;
+    knobs.random_codes = incompressible;
     wait_crossing_start();
     run_start_seq = env.fe.next_seq();
     env.events.keep_events = 1;
@@ -642,6 +650,7 @@ class eb_test_throughput extends eb_target_test;
     knobs.accepts_on = 0;
     busy_counting = 0;
     knobs.pulse_per_mille = 0;
+    knobs.random_codes = 0;
     accepts = accepts_sent;
     run_crossings(2);
 
@@ -680,8 +689,23 @@ class eb_test_throughput extends eb_target_test;
           counted_crossings
       )
     };
+    if (compress) begin
+      longint sent = env.sb.stat(STAT_COMP_BEATS);
+      longint plain = env.sb.stat(STAT_COMP_PLAIN_BEATS);
+      $display(
+          "%s: %0d compressed events, %0d records in %0d bits, %0d record beats sent against %0d uncompressed, ratio %0.3f, %0d verbatim records",
+          name, env.sb.stat(STAT_COMP_EVENTS), env.sb.stat(STAT_COMP_RECORDS), env.sb.stat(
+          STAT_COMP_BITS), sent, plain, plain == 0 ? 0.0 : real'(sent) / real'(plain), env.sb.stat(
+          STAT_COMP_VERBATIM));
+      if (env.sb.stat(STAT_COMP_EVENTS) == 0 && failure == "")
+        failure = "no compressed event with records compared";
+    end
     met = events == accepts && flagged == 0 && event_number_gaps == 0 && busy_fraction < 0.01;
-    target_line("PF-02", figure, "no accept lost, busy under 1 %", met);
+    if (incompressible)
+      $display(
+          "%s: busy in %s of crossings, no target", name, percent(busy_crossings, counted_crossings)
+      );
+    else target_line("PF-02", figure, "no accept lost, busy under 1 %", met);
     check_capture();
     if (failure != "") return;
     if (events != accepts)
@@ -697,7 +721,7 @@ class eb_test_throughput extends eb_target_test;
       failure = $sformatf(
           "%0d event number gaps, %0d length errors", event_number_gaps, event_length_errors
       );
-    else if (busy_fraction >= 0.01)
+    else if (busy_fraction >= 0.01 && !incompressible)
       failure = $sformatf("busy in %s of crossings", percent(busy_crossings, counted_crossings));
     else if (sticky[4:2] != 0)
       failure = $sformatf("STICKY reads %08x: accept overflow, accept lost or data lost", sticky);
@@ -1954,8 +1978,8 @@ function automatic eb_test_base create_target_test(string name, eb_env env);
       latency = new(env, name);
       return latency;
     end
-    "throughput": begin
-      throughput = new(env);
+    "throughput", "throughput_comp", "throughput_incompressible": begin
+      throughput = new(env, name);
       return throughput;
     end
     "efficiency_unsat", "efficiency_sat", "efficiency_os_unsat", "efficiency_os_sat": begin

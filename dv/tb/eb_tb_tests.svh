@@ -1195,7 +1195,8 @@ function automatic eb_test_base create_test(string name, eb_env env);
       return reset_points;
     end
     "latency", "latency_os": return create_target_test(name, env);
-    "throughput": return create_target_test(name, env);
+    "throughput", "throughput_comp", "throughput_incompressible":
+    return create_target_test(name, env);
     "efficiency_unsat": return create_target_test(name, env);
     "efficiency_sat": return create_target_test(name, env);
     "cycle_counts": return create_target_test(name, env);
@@ -1228,6 +1229,9 @@ function automatic eb_test_base create_test(string name, eb_env env);
         "cluster_reset":
     return create_cluster_test(name, env);
     "lost_first": return create_lost_first_test(name, env);
+    "comp_windows", "comp_masked_saturated", "comp_extremes", "comp_empty", "comp_commit_burst",
+        "comp_stall_verbatim", "comp_reset":
+    return create_compress_test(name, env);
     default: return create_cover_test(name, env);
   endcase
 endfunction
