@@ -25,7 +25,9 @@ class eb_compress_test extends eb_test_base;
 
   // takes effect at the next orbit boundary
   task readout(int window, int pre, int latency, bit zs, bit compress);
+    bit [31:0] value;
     env.write(REG_READOUT_CONFIG, readout_word(window, pre, latency, zs, compress));
+    env.read(REG_READOUT_CONFIG, value);
     commit();
     run_crossings(knobs.orbit_length + 2);
   endtask
@@ -344,8 +346,9 @@ class eb_test_comp_stall_verbatim extends eb_compress_test;
   virtual task body();
     for (int zs = 0; zs < 2; zs++) begin
       readout(7, 3, 20, zs, 1);
+      // the window reaches 23 crossings back
       knobs.random_codes = 1;
-      run_crossings(12);
+      run_crossings(30);
       accept();
       hold_in_event(300);
       run_crossings(2);
@@ -383,7 +386,7 @@ class eb_test_comp_reset extends eb_test_random;
       waited++;
       check_stop();
     end
-    if (env.events.current == null) fail("no compressed event in flight for the reset");
+    if (waited >= 30000) fail("no compressed event in flight for the reset");
   endtask
 
   // The write and the read are posted in reset and wait for the first cycle after it.
@@ -403,10 +406,16 @@ class eb_test_comp_reset extends eb_test_random;
       env.wait_cycles(1);
       check_stop();
     end
-    if (w.aborted || r.aborted || w.aw_cycle != first_open || w.w_cycle != first_open ||
-        r.ar_cycle != first_open)
+    if (env.last_l1a_cycle != first_open)
+      fail(
+          $sformatf(
+          "accept driven at %0d, the first cycle after reset is %0d", env.last_l1a_cycle, first_open
+          ));
+    // the block may take the addresses in that cycle or later, never earlier
+    if (w.aborted || r.aborted || w.aw_cycle < first_open || w.w_cycle < first_open ||
+        r.ar_cycle < first_open)
       fail($sformatf(
-           "READOUT_CONFIG access: aborted %0d %0d, AW at %0d, W at %0d, AR at %0d, first cycle after reset %0d",
+           "READOUT_CONFIG access posted in reset: aborted %0d %0d, AW at %0d, W at %0d, AR at %0d, first cycle after reset %0d",
            w.aborted,
            r.aborted,
            w.aw_cycle,
