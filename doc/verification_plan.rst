@@ -66,6 +66,10 @@ Requirement identifiers
      - data-lost events
    * - FN-RO-05
      - busy
+   * - FN-RO-06
+     - lossless compression of readout events: the compression setting stamped
+       on every accept, header bit 48, the record count, the record code with
+       its option rule, and records that decode to the uncompressed form
    * - FN-RG-01
      - AXI4-Lite access, responses, byte strobes
    * - FN-RG-02
@@ -352,6 +356,46 @@ Test cases
    * - ``throughput``
      - the throughput target run (see below)
      - PF-02, FN-RO-05
+   * - ``throughput_comp``, ``throughput_incompressible``
+     - the throughput run with compression on, and a shorter one on raw codes
+       drawn at random (see Throughput)
+     - PF-02, FN-RO-05, FN-RO-06
+   * - ``comp_windows``
+     - compressed events of every window with and without zero suppression,
+       two accepts each, on random and saturated pulses
+     - FN-RO-06
+   * - ``comp_masked_saturated``
+     - software-masked channels, so records carry the mask bits, and saturated
+       pulses whose flat tops give records at 16383, windows 7 and 4
+     - FN-RO-06, FN-AL-02
+   * - ``comp_extremes``
+     - raw codes set on single channels for 16 crossings: steps of +16383 and
+       -16383, full-scale swings that only the verbatim form carries, flat
+       tops at 16383, swings of 1 that tie options 0 and 1, and swings of
+       ``2^k`` that make option ``k`` the shortest for every ``k`` from 2 to 13,
+       in eight events of windows 1 to 7 with and without zero suppression
+     - FN-RO-06
+   * - ``comp_empty``
+     - compressed events without records: zero suppression with no channel
+       passing, overflow events of a stream held from idle, and data-lost
+       events of accepts in the first crossings after a reset
+     - FN-RO-03, FN-RO-04, FN-RO-06
+   * - ``comp_commit_burst``
+     - compression committed in the middle of a burst that the held stream
+       turns partly into overflow runs, then turned off under 50 % TREADY. The
+       form changes exactly twice in accept order, and overflow events come in
+       both forms
+     - FN-RO-03, FN-RO-06, FN-RG-02
+   * - ``comp_stall_verbatim``
+     - TREADY held low for 300 and 45 cycles in the middle of events of window
+       7 whose raw codes are drawn at random, so that many records go verbatim
+     - FN-RO-06
+   * - ``comp_reset``
+     - random traffic with compression on: a reset in the middle of a
+       compressed event with an AXI4-Lite access and an accept in the first
+       cycle after it, a reset alone, and a reset in an event followed by a
+       write and a read of READOUT_CONFIG in the first cycle after it
+     - FN-RO-06, FN-RS-01
    * - ``efficiency_unsat``, ``efficiency_sat``
      - the efficiency target runs (see below)
      - PF-03, PF-04
@@ -485,6 +529,18 @@ Test cases
      - the model's filter against ``scipy.signal.lfilter`` and its CRC against
        ``binascii.crc_hqx``
      - FN-FI-01, FN-FM-01
+   * - ``model_selftest`` (program)
+     - the model's record code on the worked example of the interface, the
+       rule for ``W`` of 1, ties, the largest differences, the length bound and
+       round trips of 2,000 random events
+     - FN-RO-06
+   * - ``comp_crosscheck`` (script)
+     - ``comp_extremes`` on the small build with the model's dump of every
+       compressed event, which ``dv/scripts/comp_decode.py`` decodes from the
+       interface text alone and compares with the uncompressed event that the
+       model expects for the same accept; it also checks the option rule,
+       the record count and the padding
+     - FN-RO-06
    * - ``learn_crosscheck`` (script)
      - ``bunch_learn`` on the small build with the model's dump of the learned
        table, which ``dv/scripts/learn_crosscheck.py`` recomputes with NumPy
@@ -696,6 +752,20 @@ used, when no event with records had a central crossing of each of them, or
 when the commits, trains and realignments that it was written for did not
 happen where it wanted them.
 
+Compressed events are checked twice by the scoreboard. The model decodes every
+compressed event with its own decoder, from the header's window and
+zero-suppression bit and the record count of the trailer, and holds the
+decoded records to the uncompressed event of the same accept, with the same
+rules as an uncompressed event. It then codes the expected records of that
+accept itself and compares the result with the record beats bit for bit, the
+padding and the beat count included. Words that the model leaves free (the
+crossing of the first BCR, a result word that depends on a table write) are
+taken from the decoded event for the second comparison, so only the code is
+judged there. The model holds every event to format version 4. Against RTL of
+version 3, which never compresses, the tests run with ``EB_EVENT_VERSION=3`` in
+the environment, and the compressed tests are listed as known issues until the
+encoder is merged.
+
 On every edge of every top-level test the testbench checks the ports against
 the reset timing of the interface. AWREADY, WREADY, ARREADY, BVALID, RVALID and
 TVALID must be low while ``rst_n`` or a stage of the reset tree is low, and the
@@ -879,6 +949,11 @@ exclusion of a point that is hit fails as well. Measures on the overflow runs
 use the event flags at the stream, so they do not depend on how the accept
 queue keeps its runs.
 
+The compression cover points come from the stream. For every compressed event
+with records the testbench samples the option of each record and whether a
+record of window 2 or more had a tie for the shortest length, both from the
+model's decoding of the beats. They are excluded until the encoder is merged.
+
 The object cover points are taken at the ports by ``eb_cluster_cover``, bound to
 ``eb_top``. It rebuilds every valid frame of the jet and object lanes, and it
 follows ``SEED_THRESHOLD`` writes on the AXI4-Lite port to the next frame with
@@ -972,6 +1047,13 @@ crossings and the large build 20,000. The test reports the accepts sent and the
 events received (a lost accept fails the test) and the fraction of crossings in
 which busy was high in any cycle, counted from the first crossing after busy
 falls after reset.
+
+``throughput_comp`` repeats the run with compression on and has the same
+target. It also prints the record beats sent against those of the same events
+uncompressed. ``throughput_incompressible`` draws every raw code of every
+channel uniformly from 0 to 16383 over 20,000 crossings (5,000 on the large
+build). It fails on a lost accept and prints its busy fraction, which has no
+target.
 
 Latency
 ~~~~~~~
