@@ -285,6 +285,9 @@ struct eb_model {
 
     /* configuration */
     config_t shadow;
+    /* edge of the latest write of each global register and its value before that write */
+    int64_t global_written[NUM_GLOBALS];
+    uint32_t global_before[NUM_GLOBALS];
     config_t active;
     config_t previous;
     int64_t active_from;
@@ -1937,6 +1940,8 @@ int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb) {
     case R_GLOBAL: {
         uint32_t *reg = &m->shadow.global[r.index];
         check_holdoff(m, addr, "a global shadow register");
+        m->global_before[r.index] = *reg;
+        m->global_written[r.index] = m->cycle;
         *reg = ((*reg & ~bytes) | (data & bytes)) & global_fields[r.index];
         return EB_MODEL_OKAY;
     }
@@ -2087,7 +2092,12 @@ int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
         status_read(m, r.kind, r.index, r.slice, ar_cycle);
         if (r.kind == R_SPY_DATA) m->spy_addr[r.slice] = memory_address_step(m->spy_addr[r.slice]);
         break;
-    case R_GLOBAL: *data = m->shadow.global[r.index]; break;
+    case R_GLOBAL:
+        /* a write that lands after the read's address was taken may or may not be seen */
+        *data = m->shadow.global[r.index];
+        if (m->global_written[r.index] >= (int64_t)ar_cycle)
+            *check_mask = ~(m->global_before[r.index] ^ *data);
+        break;
     case R_PATTERN:
         /* the address is taken at once and the response waits, so the data are read now */
         check_pattern_held(m, addr, m->cycle, "read response");
