@@ -391,9 +391,10 @@ class eb_test_comp_reset extends eb_test_random;
 
   // The write and the read are posted in reset and wait for the first cycle after it.
   task reset_with_readout_access(int length);
-    eb_axil_txn w;
-    eb_axil_txn r;
-    longint     first_open;
+    eb_axil_txn        w;
+    eb_axil_txn        r;
+    longint            first_open;
+    bit         [31:0] value;
     knobs.axil_stagger = 0;
     env.reset_edges = length;
     env.wait_cycles(1);
@@ -429,30 +430,33 @@ class eb_test_comp_reset extends eb_test_random;
     commit();
     synchronize();
     wait_lock();
+    env.read(REG_READOUT_CONFIG, value);
   endtask
 
   virtual task body();
+    $display("%s: orbit %0d crossings, model orbit %0d", name, knobs.orbit_length,
+             eb_model_orbit_length(env.sb.model));
     knobs.pulse_per_mille = 20;
-    knobs.tready_per_cent = 60;
-    knobs.accept_mean = 6;
+    knobs.tready_per_cent = 70;
+    knobs.accept_mean = 16;
     knobs.accept_min = 3;
     compressed_readout();
     knobs.accepts_on = 1;
-    run_crossings(knobs.orbit_length + 10);
+    run_crossings(2 * knobs.orbit_length + 10);
 
     wait_compressed_event();
     reset_in_traffic(2, 1);
     compressed_readout();
-    run_crossings(knobs.orbit_length + 10);
+    run_crossings(2 * knobs.orbit_length + 10);
 
     run_crossings($urandom_range(3, 20));
     reset_in_traffic(3, 0);
     compressed_readout();
-    run_crossings(knobs.orbit_length + 10);
+    run_crossings(2 * knobs.orbit_length + 10);
 
     wait_compressed_event();
     reset_with_readout_access(1);
-    run_crossings(knobs.orbit_length + 10);
+    run_crossings(2 * knobs.orbit_length + 10);
 
     knobs.accepts_on = 0;
     knobs.pulse_per_mille = 0;
