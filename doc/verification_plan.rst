@@ -381,20 +381,21 @@ Test cases
        events of accepts in the first crossings after a reset
      - FN-RO-03, FN-RO-04, FN-RO-06
    * - ``comp_commit_burst``
-     - compression committed in the middle of a burst that the held stream
-       turns partly into overflow runs, then turned off under 50 % TREADY. The
-       form changes exactly twice in accept order, and overflow events come in
-       both forms
+     - compression committed in the middle of a burst of accepts three
+       crossings apart (an orbit of 160 crossings) that the held stream turns
+       partly into overflow runs, then turned off under 50 % TREADY. The form
+       changes exactly twice in accept order, and overflow events come in both
+       forms
      - FN-RO-03, FN-RO-06, FN-RG-02
    * - ``comp_stall_verbatim``
      - TREADY held low for 300 and 45 cycles in the middle of events of window
        7 whose raw codes are drawn at random, so that many records go verbatim
      - FN-RO-06
    * - ``comp_reset``
-     - random traffic with compression on: a reset in the middle of a
-       compressed event with an AXI4-Lite access and an accept in the first
-       cycle after it, a reset alone, and a reset in an event followed by a
-       write and a read of READOUT_CONFIG in the first cycle after it
+     - traffic at the target load with compression on: a reset in the middle
+       of a compressed event with an AXI4-Lite access and an accept in the
+       first cycle after it, a reset alone, and a reset in an event followed by
+       a write and a read of READOUT_CONFIG in the first cycle after it
      - FN-RO-06, FN-RS-01
    * - ``efficiency_unsat``, ``efficiency_sat``
      - the efficiency target runs (see below)
@@ -1052,8 +1053,9 @@ falls after reset.
 target. It also prints the record beats sent against those of the same events
 uncompressed. ``throughput_incompressible`` draws every raw code of every
 channel uniformly from 0 to 16383 over 20,000 crossings (5,000 on the large
-build). It fails on a lost accept and prints its busy fraction, which has no
-target.
+build). Like the other runs it fails on a lost accept or a flagged event, and
+it prints its busy fraction, which has no target. Both compressed runs also
+print the average beats and cycles of an event with records.
 
 Latency
 ~~~~~~~

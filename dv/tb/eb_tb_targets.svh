@@ -52,6 +52,9 @@ class eb_target_test extends eb_test_base;
   longint        events_data_lost;
   longint        events_accept_lost;
   longint        events_empty;
+  longint        record_events;
+  longint        record_event_beats;
+  longint        record_event_cycles;
   int            full_event_beats;
 
   function new(eb_env env, string name);
@@ -204,6 +207,11 @@ class eb_target_test extends eb_test_base;
     if (flags[1]) events_data_lost++;
     if (flags[2]) events_accept_lost++;
     if (flags[5]) events_empty++;
+    if (!flags[5]) begin
+      record_events++;
+      record_event_beats += size;
+      record_event_cycles += record.last_cycle - record.first_cycle + 1;
+    end
     if (int'(trailer[15:0]) != size) event_length_errors++;
     else if (flags[5] && size != 3) event_length_errors++;
     else if (!flags[5] && full_event_beats > 0 && size != full_event_beats) event_length_errors++;
@@ -697,6 +705,13 @@ class eb_test_throughput extends eb_target_test;
           name, env.sb.stat(STAT_COMP_EVENTS), env.sb.stat(STAT_COMP_RECORDS), env.sb.stat(
           STAT_COMP_BITS), sent, plain, plain == 0 ? 0.0 : real'(sent) / real'(plain), env.sb.stat(
           STAT_COMP_VERBATIM));
+      if (record_events != 0)
+        $display(
+            "%s: events with records average %0.1f beats in %0.1f cycles from first to last beat",
+            name,
+            real'(record_event_beats) / real'(record_events),
+            real'(record_event_cycles) / real'(record_events)
+        );
       if (env.sb.stat(STAT_COMP_EVENTS) == 0 && failure == "")
         failure = "no compressed event with records compared";
     end

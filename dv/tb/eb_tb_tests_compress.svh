@@ -15,8 +15,13 @@ class eb_compress_test extends eb_test_base;
     body();
     drain();
     summary();
+    if (env.sb.mismatches() == 0) check_results();
     finish_test();
   endtask
+
+  // checks of what the stimulus reached, once every event has left
+  virtual function void check_results();
+  endfunction
 
   function bit [31:0] readout_word(int window, int pre, int latency, bit zs, bit compress);
     return 32'(window) | (32'(pre) << 4) | (32'(latency) << 8) | (32'(zs) << 16) |
@@ -82,10 +87,13 @@ class eb_test_comp_windows extends eb_compress_test;
     end
     knobs.pulse_per_mille = 0;
     run_crossings(10);
-    if (env.sb.mismatches() == 0 && env.sb.stat(STAT_COMP_EVENTS) < 28)
+  endtask
+
+  virtual function void check_results();
+    if (env.sb.stat(STAT_COMP_EVENTS) < 28)
       fail($sformatf(
            "%0d compressed events with records, 28 expected", env.sb.stat(STAT_COMP_EVENTS)));
-  endtask
+  endfunction
 endclass
 
 // Software-masked channels and saturated pulses, whose flat tops give records at 16383
@@ -174,11 +182,12 @@ class eb_test_comp_extremes extends eb_compress_test;
     one_event(1, 1, ZS_NEVER);
     one_event(5, 0, 8000);
     run_crossings(10);
-    // the scoreboard's mismatches tell more than these
-    if (env.sb.mismatches() != 0) return;
+  endtask
+
+  virtual function void check_results();
     if (env.sb.stat(STAT_COMP_VERBATIM) == 0) fail("no verbatim record");
     else if (env.sb.stat(STAT_COMP_TIES) == 0) fail("no record with a tie");
-  endtask
+  endfunction
 endclass
 
 // Events without records in the compressed form: a zero-suppressed event in which no channel
@@ -204,13 +213,14 @@ class eb_test_comp_empty extends eb_compress_test;
     accept();
     run_crossings(8);
 
-    // the held stream overflows at the 34th accept of window 5 in the small build
+    // The held stream overflows at the 34th accept. Three crossings between accepts give the
+    // copy engine time to take each one, which the exact overflow rules of the model count on.
     readout(5, 2, 40, 0, 1);
     drain();
     stall(1, 1);
     repeat (40) begin
       accept();
-      run_crossings(2);
+      run_crossings(3);
     end
     stall(0, 1);
     drain();
@@ -262,9 +272,14 @@ endclass
 // turns partly into overflow runs, then off again under random backpressure. Every event must
 // keep the form stamped on its accept, so the form changes once at each commit.
 class eb_test_comp_commit_burst extends eb_compress_test;
+  localparam int ORBIT = 160;
+
   function new(eb_env env);
     super.new(env, "comp_commit_burst");
     min_events = 60;
+    // long enough for 40 accepts three crossings apart before the commit boundary
+    knobs.orbit_length = ORBIT;
+    env.fe.orbit_length = ORBIT;
   endfunction
 
   virtual task body();
@@ -279,14 +294,16 @@ class eb_test_comp_commit_burst extends eb_compress_test;
     env.events.keep_events = 1;
     env.events.events.delete();
 
-    // the commit lands at the next crossing 0, 40 accepts after the stall starts
-    env.wait_front_end(knobs.orbit_length - 42, 0);
+    // The commit lands at the next crossing 0, 40 accepts after the stall starts. Three
+    // crossings between accepts give the copy engine time to take each one, which the exact
+    // overflow rules of the model count on.
+    env.wait_front_end(ORBIT - 122, 0);
     env.write(REG_READOUT_CONFIG, readout_word(5, 2, 40, 0, 1));
     commit();
     stall(1, 1);
     repeat (60) begin
       accept();
-      run_crossings(1);
+      run_crossings(3);
     end
     stall(0, 1);
 
@@ -294,7 +311,7 @@ class eb_test_comp_commit_burst extends eb_compress_test;
     knobs.tready_per_cent = 50;
     env.write(REG_READOUT_CONFIG, readout_word(5, 2, 40, 0, 0));
     commit();
-    repeat (knobs.orbit_length / 3 + 4) begin
+    repeat (ORBIT / 3 + 4) begin
       accept();
       run_crossings(3);
     end
@@ -436,27 +453,28 @@ class eb_test_comp_reset extends eb_test_random;
   virtual task body();
     $display("%s: orbit %0d crossings, model orbit %0d", name, knobs.orbit_length,
              eb_model_orbit_length(env.sb.model));
+    // the target load, which the large build drains without a backlog
     knobs.pulse_per_mille = 20;
-    knobs.tready_per_cent = 70;
-    knobs.accept_mean = 16;
+    knobs.tready_per_cent = 80;
+    knobs.accept_mean = 40;
     knobs.accept_min = 3;
     compressed_readout();
     knobs.accepts_on = 1;
-    run_crossings(2 * knobs.orbit_length + 10);
+    run_crossings(3 * knobs.orbit_length + 10);
 
     wait_compressed_event();
     reset_in_traffic(2, 1);
     compressed_readout();
-    run_crossings(2 * knobs.orbit_length + 10);
+    run_crossings(3 * knobs.orbit_length + 10);
 
     run_crossings($urandom_range(3, 20));
     reset_in_traffic(3, 0);
     compressed_readout();
-    run_crossings(2 * knobs.orbit_length + 10);
+    run_crossings(3 * knobs.orbit_length + 10);
 
     wait_compressed_event();
     reset_with_readout_access(1);
-    run_crossings(2 * knobs.orbit_length + 10);
+    run_crossings(3 * knobs.orbit_length + 10);
 
     knobs.accepts_on = 0;
     knobs.pulse_per_mille = 0;
