@@ -373,7 +373,8 @@ Test cases
        -16383, full-scale swings that only the verbatim form carries, flat
        tops at 16383, swings of 1 that tie options 0 and 1, and swings of
        ``2^k`` that make option ``k`` the shortest for every ``k`` from 2 to 13,
-       in eight events of windows 1 to 7 with and without zero suppression
+       in eight events of windows 1, 2, 3, 5 and 7 with and without zero
+       suppression
      - FN-RO-06
    * - ``comp_empty``
      - compressed events without records: zero suppression with no channel
