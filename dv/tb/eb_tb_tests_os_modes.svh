@@ -1084,8 +1084,8 @@ class eb_test_os_ring_overwrite extends eb_test_os_corner;
       bit                    empty = flags[5];
       longint                central;
       int                    expected;
-      if (first[55:48] != 8'h03)
-        env.sb.error($sformatf("format version of event %0d", number), "03", $sformatf(
+      if (first[55:48] != 8'h04)
+        env.sb.error($sformatf("format version of event %0d", number), "04", $sformatf(
                      "%02x", first[55:48]));
       if (number >= monitor.accept_seq.size()) begin
         env.sb.error($sformatf("event %0d", number), "an accept tracked by the testbench", "none");
