@@ -1,11 +1,17 @@
 // Assertions on the compression encoder and packer: record timing, code form, bit order and hold
 `include "eb_defs.vh"
 
+// port gate of the chip, absent in a unit testbench
+`ifndef EB_SVA_PORTS_OPEN
+`define EB_SVA_PORTS_OPEN 1'b1
+`endif
+
 module eb_comp_encoder_checker #(
     parameter int STAGES = `EB_COMP_STAGES
 ) (
     input logic         clk,
-    input logic         rst_n,
+    input logic         unit_rst_n,
+    input logic         ports_open,
     input logic         advance,
     input logic         in_valid,
     input logic [  2:0] in_window,
@@ -20,12 +26,17 @@ module eb_comp_encoder_checker #(
   localparam int CODE_W = 140;
   localparam int LENGTH_MIN = 17;
 
+  // Checks start once the reset has reached the unit. In the chip the reset
+  // tree starts from a random state, and the ports open only after it.
   logic reset_seen;
+  logic rst_n;
 
-  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && ports_open && reset_seen;
 
   // verilog_format: off
-  default disable iff ($sampled(!rst_n || !reset_seen));
+  default disable iff ($sampled(!rst_n));
   // verilog_format: on
 
   // Length of a record by the option rule, from its inputs
@@ -117,7 +128,8 @@ endmodule
 
 module eb_comp_checker (
     input logic         clk,
-    input logic         rst_n,
+    input logic         unit_rst_n,
+    input logic         ports_open,
     input logic         code_valid,
     input logic [139:0] code,
     input logic [  7:0] code_length,
@@ -135,11 +147,14 @@ module eb_comp_checker (
   localparam int LENGTH_MIN = 17;
 
   logic reset_seen;
+  logic rst_n;
 
-  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  always_ff @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && ports_open && reset_seen;
 
   // verilog_format: off
-  default disable iff ($sampled(!rst_n || !reset_seen));
+  default disable iff ($sampled(!rst_n));
   // verilog_format: on
 
   // Every bit taken waits in this list until a beat sends it. A beat sends
@@ -221,7 +236,8 @@ bind eb_comp_encoder eb_comp_encoder_checker #(
     .STAGES(`EB_COMP_STAGES)
 ) u_comp_encoder_checker (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .unit_rst_n(rst_n),
+    .ports_open(`EB_SVA_PORTS_OPEN),
     .advance   (advance),
     .in_valid  (in_valid),
     .in_window (in_window),
@@ -235,7 +251,8 @@ bind eb_comp_encoder eb_comp_encoder_checker #(
 
 bind eb_comp_pack eb_comp_checker u_comp_checker (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .unit_rst_n (rst_n),
+    .ports_open (`EB_SVA_PORTS_OPEN),
     .code_valid (code_valid),
     .code       (code),
     .code_length(code_length),
