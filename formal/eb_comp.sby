@@ -1,10 +1,12 @@
 # Compression encoder and packer, joined as the integrator joins them
-# (advance = !hold), with free records, free flush and free TREADY.
+# (advance = !hold), with free records, free flush, free TREADY and a free
+# beat_room, assumed to promise TREADY in the cycle after it.
 # pack: the packer with free codes; every bit of every code taken is sent
 # once, in order, short beats only under a flush and padded with zeros, a
 # flush sends every bit left, the buffer never holds over 204 bits, hold is
-# high exactly when over 64 wait, beats hold until TREADY; unbounded,
-# k-induction of depth 2.
+# high exactly when over 64 wait, or over 128 after beat_room, a beat leaves
+# whenever hold is low with over 64 waiting, beats hold until TREADY;
+# unbounded, k-induction of depth 2.
 # handoff: the encoder in place of the free codes, its codes assumed well
 # formed (see codes); all of the above, and every record leaves the encoder
 # STAGES advances after it entered, its code held while hold is high, busy

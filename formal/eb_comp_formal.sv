@@ -16,6 +16,7 @@ module eb_comp_formal #(
     input logic [ `EB_COMP_LENGTH_W-1:0] free_code_length,
     input logic                          flush,
     input logic                          beat_ready,
+    input logic                          beat_room,
     input logic                          pick,
     input logic [ `EB_COMP_LENGTH_W-1:0] pick_offset
 );
@@ -23,6 +24,7 @@ module eb_comp_formal #(
   localparam int CODE_W = `EB_COMP_CODE_W;
   localparam int LENGTH_W = `EB_COMP_LENGTH_W;
   localparam int BEAT_W = `EB_AXIS_W;
+  localparam int TWO_BEATS = 2 * BEAT_W;
   localparam int BUFFER_BITS = BEAT_W + CODE_W;
   localparam int LENGTH_MIN = 17;
   localparam int FILL_W = 9;
@@ -88,8 +90,22 @@ module eb_comp_formal #(
       .beat_valid (beat_valid),
       .beat_data  (beat_data),
       .beat_ready (beat_ready),
+      .beat_room  (beat_room),
       .empty      (empty)
   );
+
+  // beat_room is a promise about the next cycle's beat_ready, which the
+  // stream FIFO keeps in the integration. We assume it here: when beat_room
+  // was high in the cycle before, beat_ready is high now.
+  logic room_last_reg;
+
+  always_ff @(posedge clk) room_last_reg <= rst_n && beat_room;
+
+  always_comb begin
+    if (started && rst_n) begin
+      if (room_last_reg) assume (beat_ready);
+    end
+  end
 
   // records in the encoder
   logic [STAGES-1:0] stage_valid_reg;
@@ -255,7 +271,9 @@ module eb_comp_formal #(
 
       // buffer, hold and empty
       a_fill_bound : assert (waiting_reg <= FILL_W'(BUFFER_BITS));
-      a_hold_rule : assert (hold == (waiting_reg > FILL_W'(BEAT_W)));
+      a_hold_rule :
+      assert (hold == (waiting_reg > (room_last_reg ? FILL_W'(TWO_BEATS) : FILL_W'(BEAT_W))));
+      a_room_kept : assert (hold || waiting_reg <= FILL_W'(BEAT_W) || beat_ready);
       a_empty_rule : assert (empty == (waiting_reg == '0));
       a_beat_offered : assert (beat_wait_reg <= 2'(BEAT_WAIT_MAX));
 
@@ -291,6 +309,7 @@ module eb_comp_formal #(
       c_full_stalled : cover (codes_reg >= 2'd2 && hold && !beat_ready);
       c_encoder_full : cover (&stage_valid_reg && hold && !beat_ready);
       c_picked_out : cover (picked_out && codes_reg >= 2'd2);
+      c_take_with_beat : cover (take && transfer && waiting_reg > FILL_W'(BEAT_W));
       c_flush_beat : cover (flush && transfer && waiting_reg < FILL_W'(BEAT_W));
     end
   end

@@ -174,6 +174,7 @@ module eb_event_out #(
   wire code_beat_valid;
   wire code_beat_ready;
   wire [`EB_AXIS_W-1:0] code_beat_data;
+  wire code_room;
 
   // descriptor FIFO
   wire desc_pop = (state_reg == O_IDLE) && (desc_fill_reg != {DESC_COUNT_W{1'b0}});
@@ -264,6 +265,9 @@ module eb_event_out #(
   wire body_done = records_done && pack_empty;
   wire beat_valid = (state_reg == O_HEAD0) || (state_reg == O_HEAD1) || (state_reg == O_TRAIL);
   wire beat_sent = beat_valid && beat_ready;
+  // The sequencer stays in the body state in the next cycle unless the body
+  // is done, and then the packer is empty and offers no beat.
+  wire code_beat_room = code_room && (state_reg == O_BODY) && !body_done;
   wire run_again = cur_overflow_reg && (cur_remaining_reg != {{(`EB_RUN_COUNT_W - 1) {1'b0}}, 1'b1});
   reg [`EB_AXIS_W-1:0] beat_data;
 
@@ -558,6 +562,7 @@ module eb_event_out #(
       .beat_valid (code_beat_valid),
       .beat_data  (code_beat_data),
       .beat_ready (code_beat_ready),
+      .beat_room  (code_beat_room),
       .empty      (code_empty)
   );
 
@@ -577,6 +582,7 @@ module eb_event_out #(
       .code_valid   (code_beat_valid),
       .code_ready   (code_beat_ready),
       .code_data    (code_beat_data),
+      .code_room    (code_room),
       .pack_empty   (line_empty),
       .pack_beat    (pack_beat),
       .m_axis_tdata (m_axis_tdata),

@@ -25,6 +25,7 @@ module eb_event_pack (
     input  wire                  code_valid,
     output wire                  code_ready,
     input  wire [`EB_AXIS_W-1:0] code_data,
+    output wire                  code_room,
 
     output wire pack_empty,
     output wire pack_beat,
@@ -40,6 +41,7 @@ module eb_event_pack (
   localparam REC_HW = 9;
   localparam BEAT_HW = 4;
   localparam FIFO_DEPTH = 4;
+  localparam [2:0] ROOM_LIMIT = FIFO_DEPTH - 2;
   localparam [4:0] TAKE_LIMIT = LANES - REC_HW;
   localparam [4:0] BEAT_LANES = BEAT_HW;
 
@@ -91,6 +93,12 @@ module eb_event_pack (
   wire code_take = fifo_ready && !beat_valid && (fill_reg == 5'd0);
   wire code_push = code_valid && code_take;
 
+  // code_ready of the next cycle, from registers. With two entries free the
+  // FIFO is not full after one more push, and an empty line with no record
+  // offered stays empty. The caller must also keep header and trailer beats
+  // away in that cycle.
+  wire code_room_next = (fifo_count_reg <= ROOM_LIMIT) && (fill_reg == 5'd0) && !rec_valid;
+
   // stream buffer, shifted towards entry 0 on every transfer
   wire push = line_pop || (beat_valid && fifo_ready) || code_push;
   wire [`EB_AXIS_W:0] push_entry = beat_valid ? {beat_last, beat_data} :
@@ -132,6 +140,7 @@ module eb_event_pack (
   assign pack_empty    = (fill_reg == 5'd0);
   assign pack_beat     = line_pop || code_push;
   assign code_ready    = code_take;
+  assign code_room     = code_room_next;
 
   assign m_axis_tdata  = fifo_entry_reg[0][`EB_AXIS_W-1:0];
   // The FIFO words have no reset, so TLAST is qualified to be known after reset.

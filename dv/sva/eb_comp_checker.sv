@@ -138,11 +138,13 @@ module eb_comp_checker (
     input logic         beat_valid,
     input logic [ 63:0] beat_data,
     input logic         beat_ready,
+    input logic         beat_room,
     input logic         empty
 );
 
   localparam int CODE_W = 140;
   localparam int BEAT_W = 64;
+  localparam int TWO_BEATS = 2 * BEAT_W;
   localparam int BUFFER_BITS = BEAT_W + CODE_W;
   localparam int LENGTH_MIN = 17;
 
@@ -193,6 +195,11 @@ module eb_comp_checker (
     end
   end
 
+  // beat_room of the cycle before, which the hold of this cycle was set from
+  logic room_last;
+
+  always_ff @(posedge clk) room_last <= rst_n && beat_room;
+
   // stream handshake
   a_beat_valid_held :
   assert property (@(posedge clk) (beat_valid && !beat_ready) |=> beat_valid)
@@ -212,8 +219,14 @@ module eb_comp_checker (
   else $error("eb_comp_pack: %0d bits waiting", $sampled(fill));
 
   a_hold_rule :
-  assert property (@(posedge clk) hold == (fill > BEAT_W))
+  assert property (@(posedge clk) hold == (fill > (room_last ? TWO_BEATS : BEAT_W)))
   else $error("eb_comp_pack: hold %b with %0d bits waiting", $sampled(hold), $sampled(fill));
+
+  // Hold low with more than a beat waiting relies on beat_room: the beat
+  // must leave in this cycle, or the next code overruns the buffer.
+  a_room_kept :
+  assert property (@(posedge clk) (!hold && fill > BEAT_W) |-> beat_ready)
+  else $error("eb_comp_pack: beat_ready low with hold low and %0d bits waiting", $sampled(fill));
 
   a_empty_rule :
   assert property (@(posedge clk) empty == (fill == 0))
@@ -229,6 +242,9 @@ module eb_comp_checker (
 
   c_full_stalled :
   cover property (@(posedge clk) hold && !beat_ready);
+
+  c_take_with_beat :
+  cover property (@(posedge clk) code_valid && !hold && beat_valid && beat_ready && fill > BEAT_W);
 
 endmodule
 
@@ -261,5 +277,6 @@ bind eb_comp_pack eb_comp_checker u_comp_checker (
     .beat_valid (beat_valid),
     .beat_data  (beat_data),
     .beat_ready (beat_ready),
+    .beat_room  (beat_room),
     .empty      (empty)
 );

@@ -45,6 +45,7 @@ module eb_comp_tb;
   logic beat_valid;
   logic [BEAT_W-1:0] beat_data;
   logic beat_ready = 1'b1;
+  logic beat_room = 1'b0;
   logic empty;
 
   // Random advance stalls are made by gating the packer's take with the same
@@ -78,6 +79,7 @@ module eb_comp_tb;
       .beat_valid (beat_valid),
       .beat_data  (beat_data),
       .beat_ready (beat_ready),
+      .beat_room  (beat_room),
       .empty      (empty)
   );
 
@@ -244,6 +246,7 @@ module eb_comp_tb;
   int records = 0;
   int beats = 0;
   int max_inside = 0;
+  int stalls = 0;
 
   // coverage of the records sent
   int seen_window[2][8];
@@ -345,6 +348,7 @@ module eb_comp_tb;
         records++;
         last_taken = 1'b1;
       end
+      if (in_valid && !advance) stalls++;
       if (expected.size() > max_inside) max_inside = expected.size();
       if (advance) advances++;
     end
@@ -353,18 +357,25 @@ module eb_comp_tb;
   // ---------------------------------------------------------------------------
   // stalls
 
+  // beat_room promises beat_ready in the next cycle, as the stream FIFO does.
+  // A promise is always kept, so a block of beat_ready starts only after the
+  // last one, and no room is given while a block runs.
   int go_percent = 100;
   int ready_percent = 100;
+  int room_percent = 50;
   int ready_blocked = 0;
 
   always @(negedge clk) begin
     go <= ($urandom_range(99) < go_percent);
-    if (ready_blocked > 0) begin
+    if (beat_room) begin
+      beat_ready <= 1'b1;
+    end else if (ready_blocked > 0) begin
       ready_blocked--;
       beat_ready <= 1'b0;
     end else begin
       beat_ready <= ($urandom_range(99) < ready_percent);
     end
+    beat_room <= (ready_blocked == 0) && ($urandom_range(99) < room_percent);
   end
 
   // ---------------------------------------------------------------------------
@@ -387,6 +398,14 @@ module eb_comp_tb;
     repeat (count) @(negedge clk);
   endtask
 
+  // A record whose code is at most one beat long: small steps, no flags and
+  // no result word.
+  function automatic void make_short_record(int window);
+    make_record(MODE_SMALL, window, 1'b0);
+    for (int j = 0; j < window; j++) rec_half[j][15:14] = 2'b00;
+    rec_half[window] = 16'h0000;
+  endfunction
+
   task automatic end_event(int extra);
     int timeout = 0;
     pause(0);
@@ -407,6 +426,8 @@ module eb_comp_tb;
   initial begin
     coded_t example;
     int count;
+    longint start_cycle;
+    int start_beat;
     int mode;
     int window;
     bit zs;
@@ -446,9 +467,38 @@ module eb_comp_tb;
     end_event(0);
     if (max_inside < 9) fail($sformatf("at most %0d records were inside the encoder", max_inside));
 
+    // rate with beat_ready and beat_room always high: short codes are taken
+    // one per cycle, and long ones leave a beat in every cycle
+    ready_percent = 100;
+    room_percent  = 100;
+    repeat (4) @(negedge clk);
+    stalls = 0;
+    for (int r = 0; r < 200; r++) begin
+      make_short_record(7);
+      send_record();
+    end
+    end_event(0);
+    $display("eb_comp_tb: 200 short codes with %0d stalls", stalls);
+    if (stalls != 0) fail($sformatf("%0d stalls in a stream of short codes", stalls));
+
+    start_cycle = cycles;
+    start_beat  = beats;
+    for (int r = 0; r < 100; r++) begin
+      make_record(MODE_VERBATIM, 7, 1'b1);
+      send_record();
+    end
+    end_event(0);
+    count = int'(cycles - start_cycle);
+    $display("eb_comp_tb: 100 codes of 140 bits in %0d beats and %0d cycles", beats - start_beat,
+             count);
+    if (count > beats - start_beat + STAGES + 8) begin
+      fail($sformatf("%0d beats took %0d cycles", beats - start_beat, count));
+    end
+
     for (int event_number = 0; event_number < EVENTS; event_number++) begin
       go_percent = (event_number % 4 == 0) ? 100 : $urandom_range(20, 100);
       ready_percent = (event_number % 5 == 0) ? 100 : $urandom_range(5, 100);
+      room_percent = (event_number % 5 == 0) ? 100 : $urandom_range(0, 100);
       if (event_number % 37 == 0) ready_blocked = $urandom_range(50, 300);
       count = (event_number % 11 == 0) ? 0 : $urandom_range(1, 16);
       window = $urandom_range(1, 7);
