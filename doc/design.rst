@@ -256,16 +256,40 @@ line.
      - ``eb_event_pack``
      - FIFO has room, no header or trailer beat waiting, halfword line empty
 
-``hold`` is a register of the packer. It is set when the packer holds more
-than a beat, so a code can always be taken while it is low. We drive the
-encoder's ``advance`` and the record stage's advance from ``!hold`` during a
-compressed event, so the whole path stops and starts together and nothing in
-it needs a ready of its own. The packer's ``beat_ready`` comes from registers
-only (the FIFO count, the sequencer state and the fill of the halfword line).
-There is therefore no
-combinational path from ``m_axis_tready`` to the record stage or the encoder
-enables, which matters because that enable reaches every pipeline register of
-the encoder.
+``hold`` is a register of the packer, and a code is taken in every cycle in
+which it is low. We drive the encoder's ``advance`` and the record stage's
+advance from ``!hold`` during a compressed event, so the whole path stops and
+starts together and nothing in it needs a ready of its own. The packer's
+``beat_ready`` comes from registers only (the FIFO count, the sequencer state
+and the fill of the halfword line). There is therefore no combinational path
+from ``m_axis_tready`` to the record stage or the encoder enables, which
+matters because that enable reaches every pipeline register of the encoder.
+
+The bit buffer is 204 bits, one beat plus the longest code (140 bits). The
+hold rule keeps it from overflowing while letting a code in and a beat out in
+the same cycle. ``eb_event_pack`` also gives ``code_room``, which says from
+its registers that ``beat_ready`` will be high in the next cycle. It is high
+when at most two FIFO entries are in use, so one more push still fits, and
+the halfword line is empty with no record offered. ``eb_event_out`` passes it on as the packer's
+``beat_room`` only in the body state while the body is not done, because in
+the other states a header or trailer beat may be offered next. The sequencer
+leaves the body state only once the packer is empty, so a header or trailer
+beat never waits in front of code bits. The packer then sets
+
+.. code-block:: text
+
+   hold_next = fill_next > (beat_room ? 128 : 64)
+
+In a cycle with ``hold`` low the fill is at most 64 bits, or at most 128 with
+a beat sure to leave, so the fill after the beat is at most 64 and the new
+code is placed behind it. That is at most 64 + 140 = 204 bits. With the port
+always ready, short codes go in one per cycle and long ones are limited by
+one beat per cycle, so a compressed body takes about the larger of records
+and beats. With hold set above 64 bits alone, a take and a beat met only
+when exactly 64 bits waited, and every beat cost a record cycle. The
+checker asserts that ``beat_ready`` is high whenever ``hold`` is low with
+more than 64 bits waiting, and the formal harness assumes the promise of
+``beat_room`` and proves the buffer bound.
 
 A body is done when the record stage has finished every slice and holds no
 record, the encoder reports ``out_busy`` low and the packer is empty. For a
