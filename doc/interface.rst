@@ -1950,7 +1950,7 @@ once.
      - ID
      - RO
      - 31:16 0xEB50, 15:8 ``NUM_SLICES``, 7:4 major version (1), 3:0 minor
-       version (4)
+       version (5)
    * - 0x0004
      - COMMIT
      - W, R

@@ -136,9 +136,9 @@ module eb_regs #(
 
   localparam [7:0] SLICE_COUNT = NUM_SLICES[7:0];
 
-  // release 1.4
+  // release 1.5
   localparam [3:0] VERSION_MAJOR = 4'd1;
-  localparam [3:0] VERSION_MINOR = 4'd4;
+  localparam [3:0] VERSION_MINOR = 4'd5;
 
   localparam [31:0] ID_VALUE = {16'hEB50, SLICE_COUNT, VERSION_MAJOR, VERSION_MINOR};
 

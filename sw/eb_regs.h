@@ -48,7 +48,7 @@
 /* ID (RO) */
 #define EB_ID_MINOR_SHIFT                   0
 #define EB_ID_MINOR_MASK                    0x0000000Fu
-#define EB_ID_MINOR_DEFAULT                 0x4u
+#define EB_ID_MINOR_DEFAULT                 0x5u
 #define EB_ID_MAJOR_SHIFT                   4
 #define EB_ID_MAJOR_MASK                    0x000000F0u
 #define EB_ID_MAJOR_DEFAULT                 0x1u

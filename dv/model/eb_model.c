@@ -2066,7 +2066,7 @@ int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
     m->stat[EB_STAT_READS_CHECKED]++;
 
     switch (r.kind) {
-    case R_ID: *data = 0xEB500000u | ((uint32_t)m->slices << 8) | 0x14; break;
+    case R_ID: *data = 0xEB500000u | ((uint32_t)m->slices << 8) | 0x15; break;
     case R_COMMIT: {
         int64_t from = m->holdoff_from, until = m->holdoff_from + 128;
         int holdoff = m->cycle >= from && m->cycle < until;

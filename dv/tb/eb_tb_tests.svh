@@ -872,7 +872,7 @@ class eb_test_registers extends eb_test_base;
     foreach (globals[i]) env.read(globals[i], value);
     // release 1.4 as the interface gives it, beside the model's comparison
     env.read(REG_ID, value);
-    if (value !== {16'hEB50, 8'(knobs.num_slices), 8'h14})
+    if (value !== {16'hEB50, 8'(knobs.num_slices), 8'h15})
       fail($sformatf("ID reads %08h, release 1.4 of %0d slices expected", value, knobs.num_slices));
     for (int w = 0; w < 16; w++) env.read(channel_address(17, w), value);
     for (int w = 0; w < 16; w++) env.read(lane_address(1, w), value);

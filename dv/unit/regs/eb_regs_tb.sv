@@ -570,7 +570,7 @@ module eb_regs_tb;
 
   function automatic logic [31:0] expected_global(int word);
     case (word)
-      0: return {16'hEB50, 8'(NUM_SLICES), 4'd1, 4'd4};
+      0: return {16'hEB50, 8'(NUM_SLICES), 4'd1, 4'd5};
       1: return {29'd0, pattern_busy, commit_holdoff, commit_pending};
       2: return {29'd0, all_lanes_locked, busy, synchronized};
       3: return {24'd0, model_discard, any_channel_error, any_lane_error, model_sticky};

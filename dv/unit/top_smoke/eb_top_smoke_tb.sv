@@ -512,7 +512,7 @@ module eb_top_smoke_tb #(
 
     // registers
     axil_read(16'h0000, data);
-    if (data != {16'hEB50, 8'(NUM_SLICES), 4'd1, 4'd4}) fail($sformatf("ID %h", data));
+    if (data != {16'hEB50, 8'(NUM_SLICES), 4'd1, 4'd5}) fail($sformatf("ID %h", data));
     axil_read(channel_address(NUM_SLICES - 1, 14, `EB_WORD_COEF23), data);
     if (data != 32'h0000_0001) fail($sformatf("COEF23 of the last channel %h", data));
     axil_write(channel_address(0, 0, `EB_WORD_ZS_THR), 32'h0000_0123);
