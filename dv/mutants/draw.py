@@ -190,6 +190,32 @@ DRAWS = [
             "top": {"test": "top_smoke_small", "files": ["rtl/eb_top.v"], "since": "fce3b62"},
         },
     },
+    {
+        "draw": 8,
+        "seed": "eyebright-ppr mutants draw 8",
+        "control": 15,
+        "datapath": 15,
+        "units": {
+            "comp": {"test": "comp", "files": ["rtl/eb_comp_encoder.v", "rtl/eb_comp_pack.v"]},
+            "readout": {
+                "test": "readout",
+                "files": [
+                    "rtl/eb_accept_queue.v",
+                    "rtl/eb_copy_engine.v",
+                    "rtl/eb_event_pack.v",
+                    "rtl/eb_event_out.v",
+                    "rtl/eb_readout.v",
+                ],
+                "since": "e36d38e",
+            },
+            "regs": {"test": "regs", "files": ["rtl/eb_regs.v", "rtl/eb_regs_shadow.v"], "since": "e36d38e"},
+            "setting": {
+                "test": "comp_commit_burst_small",
+                "files": ["rtl/eb_timing.v", "rtl/eb_timing_accept.v", "rtl/eb_top.v"],
+                "since": "e36d38e",
+            },
+        },
+    },
 ]
 
 
