@@ -25,6 +25,7 @@ module eb_readout_tb;
   // starts, and sent as data lost when it is two or more crossings older.
   localparam int AGE_LIMIT = 128 - (8 * GROUPS + 2 + 14) / 15;
   localparam int ORBIT = 3564;
+  localparam int COMPRESSED_SLACK = 80;
   localparam int TAG_W = `EB_TAG_W;
   localparam int HISTORY = 80;
 
@@ -299,6 +300,10 @@ module eb_readout_tb;
   int                  copy_count;
   int                  copy_cycles_max;
   int                  event_ready_cycles;
+  int                  event_cycles;
+  bit                  event_port_ready;
+  int                  count_compressed_timed;
+  int                  compressed_slack_max;
   longint              out_beats_sum;
   longint              out_ready_sum;
   int                  busy_crossings;
@@ -766,6 +771,24 @@ module eb_readout_tb;
       default: lost = 1'b0;
     endcase
     build_event(e, lost, want, rec_channel, rec_words);
+    // With the port ready throughout, an event with records takes the largest
+    // of one cycle per record, one per beat and one per window row of every
+    // slice read, plus the fixed pipeline.
+    if (e.acc.compress && (e.kind == KIND_DATA) && !lost && event_port_ready &&
+        (rec_channel.size() != 0)) begin
+      automatic int load_cycles = NUM_SLICES * (e.acc.window + 1);
+      automatic int record_cycles = (rec_channel.size() > beats.size()) ? rec_channel.size() : beats.size();
+      automatic int floor_cycles = (load_cycles > record_cycles) ? load_cycles : record_cycles;
+      automatic int slack = event_cycles - floor_cycles;
+      count_compressed_timed++;
+      if (slack > compressed_slack_max) compressed_slack_max = slack;
+      if (slack > COMPRESSED_SLACK) begin
+        $error("event %0d, compressed with W %0d zs %0b: %0d cycles for %0d records in %0d beats",
+               e.acc.event_number, e.acc.window, e.acc.zs, event_cycles, rec_channel.size(),
+               beats.size());
+        errors++;
+      end
+    end
     // A compressed event is checked as header, decoded body and trailer. The
     // decoder holds the body to its bit count, so the trailer's beat count is
     // taken from the beats sent, and the body beats leave the comparison.
@@ -912,7 +935,15 @@ module eb_readout_tb;
       end
 
       // stream
-      if (m_axis_tvalid && (beats.size() == 0)) event_ready_cycles = 0;
+      if (m_axis_tvalid && (beats.size() == 0)) begin
+        event_ready_cycles = 0;
+        event_cycles       = 0;
+        event_port_ready   = 1'b1;
+      end
+      if ((beats.size() != 0) || m_axis_tvalid) begin
+        event_cycles++;
+        if (!m_axis_tready) event_port_ready = 1'b0;
+      end
       if (m_axis_tready && ((beats.size() != 0) || m_axis_tvalid)) event_ready_cycles++;
       if (m_axis_tvalid && m_axis_tready) begin
         beats.push_back(m_axis_tdata);
@@ -1378,6 +1409,12 @@ module eb_readout_tb;
         count_records);
     $display("options 0 to 15: %p, %0d Rice records with flag bits, %0d with the result word",
              count_option, count_option_flags, count_option_result);
+    $display("compressed events with the port ready throughout: %0d, at most %0d cycles over one a record or beat",
+             count_compressed_timed, compressed_slack_max);
+    if (count_compressed_timed == 0) begin
+      $error("no compressed event was timed with the port ready throughout");
+      errors++;
+    end
     if (count_compressed == 0 || count_compressed_zs == 0 || count_compressed_none == 0 || count_compressed_empty == 0 ||
         count_option[0] == 0 || count_option[15] == 0 || count_option_flags == 0 || count_option_result == 0) begin
       $error("a compressed scenario did not happen");
