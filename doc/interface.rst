@@ -1824,11 +1824,12 @@ The output stage makes one record per cycle in both forms, so an event takes
 the larger of one cycle per record and one cycle per beat at the rate the port
 accepts, plus a few cycles of pipeline per event. The window rows are read
 from the derandomizer at ``W + 1`` cycles per slice, which sets the time of a
-zero-suppressed event with few records. With ``m_axis_tready`` high
-throughout, a compressed event with records takes at most 80 cycles more than
-the largest of its records, its beats and ``NUM_SLICES * (W + 1)``, counted
-from the cycle in which its first header beat is offered to the cycle of its
-trailer transfer. Compression shortens the beats
+zero-suppressed event with few records, and a copy of a later accept into
+the derandomizer shares its port with those reads. With ``m_axis_tready``
+high throughout and no accept being copied meanwhile, a compressed event with
+records takes at most 80 cycles more than the largest of its records, its
+beats and ``NUM_SLICES * (W + 1)``, counted from the cycle in which its first
+header beat is offered to the cycle of its trailer transfer. Compression shortens the beats
 but never the cycles per record, so it gains no time below ``W`` = 3. For
 example an event of 240 records with ``W`` = 1 takes about 250 cycles in
 either form. No throughput target is set for compressed events, and the

@@ -302,6 +302,7 @@ module eb_readout_tb;
   int                  event_ready_cycles;
   int                  event_cycles;
   bit                  event_port_ready;
+  bit                  copy_running;
   int                  count_compressed_timed;
   int                  compressed_slack_max;
   longint              out_beats_sum;
@@ -771,13 +772,15 @@ module eb_readout_tb;
       default: lost = 1'b0;
     endcase
     build_event(e, lost, want, rec_channel, rec_words);
-    // With the port ready throughout, an event with records takes the largest
-    // of one cycle per record, one per beat and one per window row of every
-    // slice read, plus the fixed pipeline.
+    // With the port ready throughout and no copy sharing the derandomizer, an
+    // event with records takes the largest of one cycle per record, one per
+    // beat and one per window row of every slice read, plus the pipeline.
     if (e.acc.compress && (e.kind == KIND_DATA) && !lost && event_port_ready &&
         (rec_channel.size() != 0)) begin
       automatic int load_cycles = NUM_SLICES * (e.acc.window + 1);
-      automatic int record_cycles = (rec_channel.size() > beats.size()) ? rec_channel.size() : beats.size();
+      automatic
+      int
+      record_cycles = (rec_channel.size() > beats.size()) ? rec_channel.size() : beats.size();
       automatic int floor_cycles = (load_cycles > record_cycles) ? load_cycles : record_cycles;
       automatic int slack = event_cycles - floor_cycles;
       count_compressed_timed++;
@@ -864,6 +867,7 @@ module eb_readout_tb;
   endfunction
 
   task automatic model_reset();
+    copy_running = 1'b0;
     queue_model.delete();
     run_model.delete();
     order_model.delete();
@@ -925,10 +929,12 @@ module eb_readout_tb;
       if (dut.u_copy_engine.queue_pop) begin
         model_pop_queue();
         copy_start_cycle = cycle;
+        copy_running     = 1'b1;
       end
       if (dut.u_copy_engine.run_pop) model_pop_run();
       if (dut.u_copy_engine.desc_push && !dut.u_copy_engine.desc_overflow && !dut.u_copy_engine.desc_data_lost) begin
         automatic int span = int'(cycle - copy_start_cycle);
+        copy_running = 1'b0;
         copy_cycles_sum += span;
         copy_count++;
         if (span > copy_cycles_max) copy_cycles_max = span;
@@ -942,7 +948,7 @@ module eb_readout_tb;
       end
       if ((beats.size() != 0) || m_axis_tvalid) begin
         event_cycles++;
-        if (!m_axis_tready) event_port_ready = 1'b0;
+        if (!m_axis_tready || copy_running) event_port_ready = 1'b0;
       end
       if (m_axis_tready && ((beats.size() != 0) || m_axis_tvalid)) event_ready_cycles++;
       if (m_axis_tvalid && m_axis_tready) begin
@@ -1316,12 +1322,15 @@ module eb_readout_tb;
       set_compress  = (block % 4 != 3);
       gap_mean      = random_range(100, 500);
       ready_percent = random_range(20, 100);
-      // one-crossing windows, so that zero suppression often leaves no record
+      // One-crossing windows over a long block with the port ready, so that
+      // many central crossings fall in a quiet stretch and zero suppression
+      // leaves no record.
       if (block == 5) begin
-        set_window = 1;
-        set_pre    = 0;
-        set_zs     = 1'b1;
-        gap_mean   = 50;
+        set_window    = 1;
+        set_pre       = 0;
+        set_zs        = 1'b1;
+        gap_mean      = 50;
+        ready_percent = 100;
       end else if (block == 7) begin
         set_window    = 7;
         set_zs        = 1'b1;
@@ -1337,10 +1346,26 @@ module eb_readout_tb;
         set_zs        = 1'b0;
         ready_percent = 15;
       end
-      run_cycles(random_range(1500, 3000));
+      run_cycles((block == 5) ? 6000 : random_range(1500, 3000));
       if (random_range(0, 2) == 0) stall_for(random_range(50, 1500));
     end
     drain(200000);
+
+    // Lone compressed events with the port ready, timed against the bound
+    $display("[%0d] lone compressed events", cycle);
+    for (int lone = 0; lone < 3; lone++) begin
+      random_settings();
+      set_window   = (lone == 0) ? 1 : (lone == 1) ? 3 : 7;
+      set_pre      = 0;
+      set_zs       = 1'b0;
+      set_compress = 1'b1;
+      gap_left     = 0;
+      accepts_on   = 1'b1;
+      run_cycles(1);
+      accepts_on = 1'b0;
+      run_cycles(30);
+      drain(200000);
+    end
 
     // Overflow runs split where compression changes in a burst
     $display("[%0d] compressed overflow", cycle);
@@ -1409,8 +1434,9 @@ module eb_readout_tb;
         count_records);
     $display("options 0 to 15: %p, %0d Rice records with flag bits, %0d with the result word",
              count_option, count_option_flags, count_option_result);
-    $display("compressed events with the port ready throughout: %0d, at most %0d cycles over one a record or beat",
-             count_compressed_timed, compressed_slack_max);
+    $display(
+        "compressed events alone with the port ready throughout: %0d, at most %0d cycles over the bound",
+        count_compressed_timed, compressed_slack_max);
     if (count_compressed_timed == 0) begin
       $error("no compressed event was timed with the port ready throughout");
       errors++;
