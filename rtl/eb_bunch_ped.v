@@ -489,7 +489,6 @@ module eb_bunch_ped #(
           rmw_write_reg    <= 1'b0;
           rmw_software_reg <= 1'b0;
           rmw_addr_reg     <= {ADDR_W{1'b0}};
-          rmw_value_reg    <= {WORD_W{1'b0}};
           rmw_mask_reg     <= {WORD_W{1'b0}};
           rmw_slot_reg     <= {SLOTS{1'b0}};
         end else begin
@@ -499,17 +498,25 @@ module eb_bunch_ped #(
             rmw_write_reg    <= 1'b1;
             rmw_software_reg <= 1'b0;
             rmw_addr_reg     <= install_crossing_reg;
-            rmw_value_reg    <= {SLOTS{install_value_reg}};
             rmw_mask_reg     <= install_mask;
             rmw_slot_reg     <= install_slot_reg;
           end else if (software_load) begin
             rmw_write_reg    <= software_write_reg;
             rmw_software_reg <= 1'b1;
             rmw_addr_reg     <= software_crossing_reg;
-            rmw_value_reg    <= {SLOTS{software_wdata_reg}};
             rmw_mask_reg     <= software_write_reg ? software_mask : {WORD_W{1'b0}};
             rmw_slot_reg     <= software_slot_reg;
           end
+        end
+      end
+
+      // The value takes no reset: the mask, which is reset, selects its bits,
+      // and dropping the reset took it off the tail of the reset fan-out.
+      always @(posedge clk) begin
+        if (install_load) begin
+          rmw_value_reg <= {SLOTS{install_value_reg}};
+        end else if (software_load) begin
+          rmw_value_reg <= {SLOTS{software_wdata_reg}};
         end
       end
 
