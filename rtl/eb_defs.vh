@@ -237,7 +237,7 @@
 `define EB_PIPE_DEPTH 128
 `define EB_RUN_COUNT_W 16
 `define EB_EVENT_MARKER 8'hEB
-`define EB_EVENT_VERSION 8'h03
+`define EB_EVENT_VERSION 8'h04
 `define EB_TRAILER_MARKER 8'hE0
 `define EB_EVFLAG_OVERFLOW 0
 `define EB_EVFLAG_DATA_LOST 1
@@ -260,6 +260,7 @@
 `define EB_COMP_FIRST_W 14
 `define EB_COMP_CODE_W 140
 `define EB_COMP_LENGTH_W 8
+`define EB_COMP_STAGES 9
 
 // AXI responses
 `define EB_RESP_OKAY 2'b00

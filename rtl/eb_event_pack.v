@@ -3,7 +3,8 @@
 // Halfword packer and stream buffer of the readout. Records of up to nine
 // halfwords are appended to a 16-halfword line and leave four at a time as
 // 64-bit beats, with the first halfword in bits 63:48, and a flush pads the
-// last beat with zero halfwords. Header and trailer beats bypass the line.
+// last beat with zero halfwords. Header and trailer beats bypass the line,
+// and so do the beats of compressed records, which come already packed.
 // All beats pass a four-entry shift buffer whose head drives the AXI4-Stream
 // outputs.
 module eb_event_pack (
@@ -21,6 +22,11 @@ module eb_event_pack (
     input  wire [`EB_AXIS_W-1:0] beat_data,
     input  wire                  beat_last,
 
+    input  wire                  code_valid,
+    output wire                  code_ready,
+    input  wire [`EB_AXIS_W-1:0] code_data,
+    output wire                  code_room,
+
     output wire pack_empty,
     output wire pack_beat,
 
@@ -35,6 +41,7 @@ module eb_event_pack (
   localparam REC_HW = 9;
   localparam BEAT_HW = 4;
   localparam FIFO_DEPTH = 4;
+  localparam [2:0] ROOM_LIMIT = FIFO_DEPTH - 2;
   localparam [4:0] TAKE_LIMIT = LANES - REC_HW;
   localparam [4:0] BEAT_LANES = BEAT_HW;
 
@@ -81,10 +88,22 @@ module eb_event_pack (
     end
   end
 
+  // Code beats wait while the line holds halfwords. Their ready comes from
+  // registers only, because the code packer turns it into its hold.
+  wire code_take = fifo_ready && !beat_valid && (fill_reg == 5'd0);
+  wire code_push = code_valid && code_take;
+
+  // code_ready of the next cycle, from registers. With two entries free the
+  // FIFO is not full after one more push, and an empty line with no record
+  // offered stays empty. The caller must also keep header and trailer beats
+  // away in that cycle.
+  wire code_room_next = (fifo_count_reg <= ROOM_LIMIT) && (fill_reg == 5'd0) && !rec_valid;
+
   // stream buffer, shifted towards entry 0 on every transfer
-  wire                push = line_pop || (beat_valid && fifo_ready);
-  wire [`EB_AXIS_W:0] push_entry = beat_valid ? {beat_last, beat_data} : {1'b0, line_beat};
-  wire [         2:0] push_slot = fifo_count_reg - {2'b00, fifo_pop};
+  wire push = line_pop || (beat_valid && fifo_ready) || code_push;
+  wire [`EB_AXIS_W:0] push_entry = beat_valid ? {beat_last, beat_data} :
+      (line_pop ? {1'b0, line_beat} : {1'b0, code_data});
+  wire [2:0] push_slot = fifo_count_reg - {2'b00, fifo_pop};
 
   genvar entry;
   generate
@@ -119,7 +138,9 @@ module eb_event_pack (
   assign rec_ready     = (fill_after <= TAKE_LIMIT);
   assign beat_ready    = fifo_ready;
   assign pack_empty    = (fill_reg == 5'd0);
-  assign pack_beat     = line_pop;
+  assign pack_beat     = line_pop || code_push;
+  assign code_ready    = code_take;
+  assign code_room     = code_room_next;
 
   assign m_axis_tdata  = fifo_entry_reg[0][`EB_AXIS_W-1:0];
   // The FIFO words have no reset, so TLAST is qualified to be known after reset.

@@ -48,6 +48,7 @@ module eb_regs #(
     output wire [    `EB_WINDOW_W-1:0] ro_pre,
     output wire [`EB_RO_LATENCY_W-1:0] ro_latency,
     output wire                        ro_zs,
+    output wire                        ro_compress,
     output wire [                15:0] busy_level,
     output wire [                 4:0] busy_queue,
     output wire [  `EB_CROSSING_W-1:0] tp_crossing,
@@ -135,9 +136,9 @@ module eb_regs #(
 
   localparam [7:0] SLICE_COUNT = NUM_SLICES[7:0];
 
-  // release 1.4
+  // release 1.5
   localparam [3:0] VERSION_MAJOR = 4'd1;
-  localparam [3:0] VERSION_MINOR = 4'd4;
+  localparam [3:0] VERSION_MINOR = 4'd5;
 
   localparam [31:0] ID_VALUE = {16'hEB50, SLICE_COUNT, VERSION_MAJOR, VERSION_MINOR};
 
@@ -347,6 +348,7 @@ module eb_regs #(
       .ro_pre           (ro_pre),
       .ro_latency       (ro_latency),
       .ro_zs            (ro_zs),
+      .ro_compress      (ro_compress),
       .busy_level       (busy_level),
       .busy_queue       (busy_queue),
       .tp_crossing      (tp_crossing),

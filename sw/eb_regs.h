@@ -48,7 +48,7 @@
 /* ID (RO) */
 #define EB_ID_MINOR_SHIFT                   0
 #define EB_ID_MINOR_MASK                    0x0000000Fu
-#define EB_ID_MINOR_DEFAULT                 0x4u
+#define EB_ID_MINOR_DEFAULT                 0x5u
 #define EB_ID_MAJOR_SHIFT                   4
 #define EB_ID_MAJOR_MASK                    0x000000F0u
 #define EB_ID_MAJOR_DEFAULT                 0x1u
@@ -151,6 +151,9 @@
 #define EB_READOUT_CONFIG_ZS_SHIFT          16
 #define EB_READOUT_CONFIG_ZS_MASK           0x00010000u
 #define EB_READOUT_CONFIG_ZS_DEFAULT        0u
+#define EB_READOUT_CONFIG_COMPRESS_SHIFT    17
+#define EB_READOUT_CONFIG_COMPRESS_MASK     0x00020000u
+#define EB_READOUT_CONFIG_COMPRESS_DEFAULT  0u
 
 /* BUSY_CONFIG (RW shadow); the level default is three quarters of the
  * derandomizer, 512 beats per slice */
