@@ -10,7 +10,8 @@ coefficient sets switched by train position added cases R20 to R23. A review
 of the 80 MHz oversampled input mode added cases R24 to R28, cases R29 and
 R30 were found when that mode was written into the specification, and a review
 of that specification added cases R31 to R36. A review of the cluster
-seeding over jet elements added cases R37 to R41. Each row
+seeding over jet elements added cases R37 to R41, and a review of the
+lossless compression of readout events added cases R42 to R44. Each row
 gives the failing case, its severity, the fix that is now in the
 specification, and the test or run that covers it. Every test named here is in
 the suite.
@@ -432,6 +433,36 @@ the suite.
        ``m_object_data`` with the specification, testbench and register
        header.
      - ``smoke``, ``top_smoke``
+   * - R42
+     - TREADY held low, large build, ``W`` = 5, incompressible samples, so
+       every record is verbatim at 100 bits. Records fill the encoder stages,
+       the first one reaches the packer and holds the record stage, and the
+       records behind it keep arriving at a buffer of 204 bits, so bits are
+       lost.
+     - medium
+     - One registered hold stalls the record stage and every encoder stage
+       together. It rises above 64 waiting bits, or above 128 when the stream
+       buffer has room for the next beat by its registers, so a code taken
+       under a low hold always fits.
+     - ``comp_stall_verbatim``, ``comp``, ``make formal`` (``eb_comp.pack``,
+       ``eb_comp.handoff``, ``eb_comp.cover``)
+   * - R43
+     - Large build, ``W`` = 1, no zero suppression: a compressed event still
+       takes a cycle per record, so the claim of a few extra cycles per event
+       fails below ``W`` = 3.
+     - low
+     - The specification states that an event takes the largest of one cycle
+       per record, one per beat and the window reads, gives the bound with
+       the port ready, and sets no target below ``W`` = 3.
+     - ``readout`` (lone compressed events timed), ``throughput_comp``
+   * - R44
+     - At ``W`` = 7 with zero suppression each encoder stage carries about 145
+       bits, so the stages need far more flip-flops than the plan's 600.
+     - low
+     - The budget is about 2,000 flip-flops. The encoder as built holds 3,102
+       registers in nine stages, because the verbatim body and the
+       differences travel through six of them.
+     - ``make build/synth/eb_comp_encoder/result``
    * - 15
      - With the run FIFO full, an accept enters the queue behind the newest run
        and the next overflow extends that run, so one event is duplicated and

@@ -1967,6 +1967,79 @@ the rest into other registers and the pipeline memory. Because we have no
 such count for the release 1.4 layout, we cannot say how much of this is new.
 A larger readout could leave hold repair short of buffers.
 
+After the packer change
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The code packer then learned to take a code in the same cycle as a beat
+(``code_room``), which changed ``eb_comp_pack``, ``eb_event_pack`` and
+``eb_event_out``, and the readout was laid out again on commit 1a41480. On
+that RTL ``make synth`` met the small build with 6 ps but missed the large one by
+2 ps (-1.9 ps from a stage of the reset tree to ``rmw_value_reg[6]`` of
+``eb_bunch_ped`` in slice 0, a path that compression does not touch). The
+read-modify-write value of ``eb_bunch_ped`` is data whose bits the reset mask
+selects, so it now takes no reset (commit 57e0701), and ``make
+build/synth/large/result`` then met with 6 ps, on the filter products of
+slice 3 (6.3 ps), with 1,222,602 cells and 319,685 registers. Because that
+change is in ``eb_bunch_ped``, its own layout and those of ``eb_slice`` and
+``eb_slice_odd`` were run again with ``make build/pnr/UNIT/layout/result
+build/pnr/UNIT/equivalence/result build/pnr/UNIT/gate/result``, with three
+cores each beside other runs. The rows below replace those of these units in
+the tables above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (registers)
+     - Cell area um²
+     - WC setup / hold ps
+     - BC setup / hold ps
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Reset
+   * - ``eb_readout``
+     - 52,329 (16,774)
+     - 10,780
+     - 44.0 / 25.8
+     - 618.7 / 13.8
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_bunch_ped``
+     - 4,447 (1,210)
+     - 1,162
+     - 249.0 / 56.4
+     - 705.5 / 12.8
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_slice``
+     - 60,651 (16,850)
+     - 12,045
+     - 70.8 / 46.8
+     - 591.5 / 13.5
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_slice_odd``
+     - 62,441 (17,495)
+     - 12,190
+     - 40.9 / 21.8
+     - 585.3 / 11.9
+     - 0
+     - 0
+     - pass
+     - pass
+
+Every unit routes with no unrouted net and no DRC violation, meets setup and
+hold at both corners, is proved equal to its RTL and passes its reset run.
+The setup slack of ``eb_readout`` at WC is 44.0 ps after the packer change,
+against 18.9 ps before it.
+
 Hold at the fast corner after the detailed route
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -3078,6 +3151,21 @@ Known issues
        back), and the oversampled mode added about 280 s of work. No run of
        the final release 1.3 code was made after the last change to the
        checker of ``eb_subtime`` (see Verification runs, CI run time).
+   * - Limits of the compression checks
+     - The encoder and packer are proved in parts (``eb_comp.pack`` and
+       ``eb_comp.handoff`` unbounded, ``eb_comp.codes`` bounded at depth 11, so
+       only for the first record after reset), because one bounded proof of
+       both together at depth 14 gave no answer within six minutes. The proofs
+       of the output stage and of the readout tie compression off, so the
+       stream buffer's room promise to the packer (``code_room``) is assumed
+       in the packer proofs and checked in simulation only
+       (``a_room_kept``). The event-time bound of the interface is checked in
+       ``readout`` only for events sent while no later accept is copied.
+   * - Encoder over its flip-flop budget
+     - The plan budgets about 2,000 flip-flops for the encoder, and it holds
+       3,102 (``make build/synth/eb_comp_encoder/result``), because the
+       verbatim body and the differences travel through six of its nine
+       stages. It meets the clock, and the readout layout holds it.
    * - Coverage of the large build
      - ``make coverage`` takes the small build and the unit tests only, because
        the instrumented large-build testbench did not finish compiling in 32

@@ -6,12 +6,14 @@ identifies, calibrates and frames the samples of 240 channels (60 in the small
 build) at a fixed latency, and a triggered raw-sample readout ships a window of
 samples and results for every Level-1 accept.
 
-Release 1.4, which adds local-maximum cluster seeding over the jet elements,
-with trigger objects on a new output port (`m_object_data`), to release 1.3
-(an 80 MHz oversampled input mode with sub-crossing timing), release 1.2
-(coefficient sets switched by bunch-train position) and release 1.1
-(per-bunch-position pedestal correction). The ID register reads version 1.4
-(major 1, minor 4), and the `registers` test checks it.
+Release 1.5, which adds lossless compression of readout events to release
+1.4 (local-maximum cluster seeding over the jet elements, with trigger objects
+on the output port `m_object_data`), release 1.3 (an 80 MHz oversampled input
+mode with sub-crossing timing), release 1.2 (coefficient sets switched by
+bunch-train position) and release 1.1 (per-bunch-position pedestal
+correction). With it every item of the later work in the requirements is
+built. The ID register reads version 1.5 (major 1, minor 5), and the
+`registers` test checks it.
 
 ```
  s_lane_data (16 lanes x 16 bit)
@@ -35,8 +37,8 @@ with trigger objects on a new output port (`m_object_data`), to release 1.3
      |                             |                +-> eb_cluster +      -> m_object_data
      v                             |                                      -> m_lane_sof
  eb_readout <----------------------+
-  pipeline memory, accept queue, copy engine,
-  derandomizer, zero suppression -> m_axis_* (64 bit), busy
+  pipeline memory, accept queue, copy engine, derandomizer,
+  zero suppression, record encoder and bit packer -> m_axis_* (64 bit), busy
 
  eb_timing: counters, BCR/ECR, commit, bunch pattern, test pulses, accepts,
             train position, coefficient set and mode of every crossing
@@ -91,8 +93,16 @@ with trigger objects on a new output port (`m_object_data`), to release 1.3
   through three filter outputs, rounded to 25/16 ns and limited to ±8 units,
   from a pipelined restoring division in `eb_subtime`. Partner channels stay
   out of the sums and rate meters, frames flag oversampled crossings, and the
-  event header (format version 3) carries the mode and set of the central
-  crossing.
+  event header carries the mode and set of the central crossing.
+- Lossless compression of readout events (READOUT_CONFIG bit 17, stamped on
+  every accept with the other readout settings): each record is coded on its
+  own with the shortest of 14 Rice options on the differences of its samples
+  or verbatim, at most 4 bits longer than its uncompressed form, and the
+  records of an event leave as one bit stream. A nine-stage encoder
+  (`eb_comp_encoder`) takes one record per cycle and a bit packer
+  (`eb_comp_pack`) with a registered hold sends at most one beat per cycle.
+  The event header (format version 4) carries the compress bit and the trailer
+  the record count.
 - A reset tree of two register stages per unit. `rst_n` reaches only the
   tree and the gates that close the transfer ports while a reset passes, and
   the output lanes, `busy`, `irq` and `tp_fire` leave from registers.
