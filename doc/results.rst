@@ -1979,7 +1979,12 @@ that RTL ``make synth`` met the small build with 6 ps but missed the large one b
 read-modify-write value of ``eb_bunch_ped`` is data whose bits the reset mask
 selects, so it now takes no reset (commit 57e0701), and ``make
 build/synth/large/result`` then met with 6 ps, on the filter products of
-slice 3 (6.3 ps), with 1,222,602 cells and 319,685 registers. Because that
+slice 3 (6.3 ps), with 1,222,602 cells and 319,685 registers, and ``make
+build/synth/small/result`` met with 6 ps on the filter products of slice 0
+(6.2 ps), with 356,946 cells and 96,511 registers. The reset run of the small
+build on that netlist (``make build/pnr/small/gate/result``) passed, every
+control output known 256 cycles after reset and only the 64 bits of
+``m_axis_tdata`` unknown, as before. Because that
 change is in ``eb_bunch_ped``, its own layout and those of ``eb_slice`` and
 ``eb_slice_odd`` were run again with ``make build/pnr/UNIT/layout/result
 build/pnr/UNIT/equivalence/result build/pnr/UNIT/gate/result``, with three
