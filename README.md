@@ -149,7 +149,7 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
 | Latency | ET within 8 crossings (120 cycles) of its peak sample's input word | at most 115 cycles, ET of crossing n always in the frame of crossing n (header at T0(n)+105), both builds | `make test` (`latency_small`, `latency_large`) |
-| Readout throughput | no accept lost, busy under 1 % of crossings | small 2,606 of 2,606 accepts, busy 0 %; large 546 of 546, busy 0 % | `make test` (`throughput_small`, `throughput_large`) |
+| Readout throughput | no accept lost, busy under 1 % of crossings | small 2,606 of 2,606 accepts, busy 0 %; large 546 of 546, busy 0 %; with compression the same, record beats 0.453 (small) and 0.448 (large) of the uncompressed form; with uniform random codes (no target) 497 of 497 and 141 of 141 accepts, busy 0 % | `make test` (`throughput_small`, `throughput_large`, `throughput_comp_*`, `throughput_incompressible_*`) |
 | Efficiency, unsaturated | at least 99.5 % | 99.967 % (small), 99.963 % (large) | `make test` (`efficiency_unsat_*`) |
 | Efficiency, unsaturated, train baseline | at least 99.5 % | with the learned correction 99.908 % (small), 99.925 % (large); without it 89.108 % and 88.488 % | `make test` (`efficiency_bunch_*`) |
 | Efficiency, saturated | at least 99 % | 99.405 % (small), 99.495 % (large) | `make test` (`efficiency_sat_*`) |
@@ -159,11 +159,11 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Efficiency, saturated, oversampled mode (primary channels) | at least 99 % | 99.395 % (small), 99.345 % (large) | `make test` (`efficiency_os_sat_*`) |
 | Latency, oversampled mode | as above | at most 115 cycles (primaries 95 to 112, partner time words 98 to 115), every ET and time word in the frame of its own crossing, header at T0(n)+105 in both modes | `make test` (`latency_os_small`, `latency_os_large`) |
 | Time resolution, oversampled mode | no figure set (printed only) | bias 0.348 ns, RMS 0.837 ns over 19,981 timed pulses (large); 0.343 ns and 0.840 ns (small); per sixteenth of a crossing in `doc/results.rst` | `make test` (`time_resolution_*`) |
-| Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds on the release 1.4 RTL (large 1.5 ps, small 0.1 ps); layout of the units this release changed or added (`eb_cluster` at 16 slices, `eb_frame`, `eb_regs`, `eb_readout`) and of the small build's reset run: all routed with no DRC violation, met setup and hold at WC and BC (thinnest: `eb_frame` 3.7 ps hold at BC, `eb_readout` 14.9 ps setup at WC), proved equal to their RTL, reset runs passing; the other 16 layout runs are those of release 1.3 (thinnest `eb_slice` 3.2 ps setup at WC) | `make synth`, `make pnr` |
-| Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 80 of 81 cover points hit and one excluded (the bent plateau needs two columns, and coverage is measured on the small build), six line and branch exclusions, each with its reason | `make coverage` |
-| Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved, the veto window also for an even and an odd slice joined by the pair link with the mode free; the readout order without a bound in two halves that meet at the descriptor FIFO; frame content also for the object lanes; no two neighbouring seeds and the seed count of every column without a bound, every seed in its slot bounded at depth 10 (two columns); 21 checks pass | `make formal` |
-| Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 171 rows in seven draws (row m39 left the table when its line went): 158 killed, 11 proved equivalent, 2 waived | `make mutants` |
-| CI run time | half an hour (aim); under 180 minutes of processor time | 34 min 28 s on 8 cores (release 1.4, commit 3cc9efc), 240 min 27 s user and 20 min 45 s system, 261 minutes of processor time, missed (see Known issues) | `.ci/run` (`make lint test test-second elab coverage formal mutants`) |
+| Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds on the release 1.5 RTL (large 6 ps, small 6 ps); layout of the units this release changed (`eb_readout` with the encoder and packer, `eb_regs`, `eb_timing`, and `eb_bunch_ped`, `eb_slice` and `eb_slice_odd` after a reset change in `eb_bunch_ped`) and the small build's reset run: all routed with no DRC violation, met setup and hold at WC and BC (thinnest: `eb_slice_odd` 11.9 ps hold at BC, `eb_readout` 44.0 ps setup at WC), proved equal to their RTL, reset runs passing; the other layout runs are those of releases 1.4 (thinnest `eb_frame` 3.7 ps hold at BC) and 1.3 | `make synth`, `make pnr` |
+| Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 84 of 85 cover points hit and one excluded (the bent plateau needs two columns, and coverage is measured on the small build), six line and branch exclusions, each with its reason | `make coverage` |
+| Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved, the veto window also for an even and an odd slice joined by the pair link with the mode free; the readout order without a bound in two halves that meet at the descriptor FIFO; frame content also for the object lanes; no two neighbouring seeds and the seed count of every column without a bound, every seed in its slot bounded at depth 10 (two columns); 21 checks pass; for compression the packer and its handoff from the encoder unbounded (every bit sent once and in order, also with the stream stalled and the encoder full), the codes bounded at depth 11; 25 checks pass | `make formal` |
+| Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 201 rows in eight draws (row m39 left the table when its line went): 188 killed, 11 proved equivalent, 2 waived | `make mutants` |
+| CI run time | half an hour (aim); under 180 minutes of processor time; a two-core run within 90 minutes | release 1.5 (commit 0946d3b): 22 min 4 s on 8 cores, 115 min 34 s user and 6 min 15 s system (122 minutes of processor time); before compression (commit 6b5f871) on two cores: 50 min 50 s, 95 min 32 s user and 5 min 29 s system | `.ci/run` (`make lint test test-second elab coverage formal mutants`) |
 
 ## Known issues
 
@@ -175,15 +175,15 @@ only past the specification's overflow limit of 64 waiting runs; some status
 timing is left open by the interface, so the model accepts a window there;
 windows of 1 and 2 samples without zero suppression leave at under one beat
 per cycle; the layout margins of `eb_slice`, `eb_frame` and `eb_readout` and
-the synthesis margins of both builds (1.5 ps and 0.1 ps) are thin; coverage is measured on the
+the synthesis margins of both builds (6 ps each) are thin; coverage is measured on the
 small build; mutant row m65 is the second waived row; a software table write
 and the learning status have windows in which the model accepts either value;
-an eqy pass is not trusted alone; the quiet `.ci/run` takes longer than the
-half hour aimed at, and its processor time of 261 minutes is past the 180
-minutes that keep a two-core machine inside the 120-minute limit of a CI run
-(the mutant goal alone takes 146 minutes of it); the slot proof of
+an eqy pass is not trusted alone; the slot proof of
 `eb_cluster` is bounded (depth 10) and both cluster proofs limit the element
-values to 0 to 15 and 4095; in oversampled mode the time word of
+values to 0 to 15 and 4095; the compression encoder and packer are proved in
+parts (the codes bounded at depth 11, the packer and handoff unbounded), the
+stream buffer's room promise to the packer is checked in simulation only, and
+the encoder holds 3,102 flip-flops against a planned 2,000; in oversampled mode the time word of
 pulses that peak 6 to 11 ns after the on-time instant falls up to 1.8 ns late
 on average; `latency_os` measures only the late lanes sent as soon as they are
 sampled, and review case R36 is reached in a unit test only. The block is laid
