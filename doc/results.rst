@@ -1200,13 +1200,9 @@ with an empty ``HOME`` and so an empty compiler cache, with four job slots:
 
 .. code-block:: sh
 
-   git clone -q /work/wt/mutants /work/runs/new-mutants
-   mkdir -p /work/runs/emptyhome-new
-   HOME=/work/runs/emptyhome-new JOBS=4 /work/runs/measure.sh \
-     /work/runs/new-mutants new-mutants -- make mutants JOBS=4
+   HOME=EMPTY_DIR /usr/bin/time make mutants JOBS=4
 
-``measure.sh`` times the command with ``/usr/bin/time`` and samples the size
-of ``build/`` with ``du`` every 20 s. The old runner ran on commit 1375706 and
+A loop beside it sampled the size of ``build/`` with ``du`` every 20 s. The old runner ran on commit 1375706 and
 the first version of the new one on commit 53bef7b, at the same time on this
 8-core machine, which other work kept at a load of about 20. Commit 3a96296,
 which trims each build to its simulator and compiles the cluster copy at
