@@ -500,10 +500,12 @@ run_row() {
   run_shared "$dir" "$build" "$test" $((10#${id#m}))
   local result
   result=$(judge "$dir" "$test" "$dir/test" "$shared/build/sim")
-  if [ "${result%% *}" = passed ]; then
-    cp -r rtl "$dir/gold"
-    cp -r rtl "$dir/rtl"
-    plant "$dir" "$file" "$line" "$old" "$new" > /dev/null
+  # An unchanged rtl/ beside gold/ would prove any survivor equivalent, so the
+  # proof folders must hold the planted line.
+  if [ "${result%% *}" = passed ] &&
+    ! { cp -r rtl "$dir/gold" && cp -r rtl "$dir/rtl" && plant "$dir" "$file" "$line" "$old" "$new" > /dev/null; }; then
+    echo "error the proof copies of $id could not be made or planted$moved" > "$dir/outcome"
+    return
   fi
   echo "$(verdict "$dir" "$id" "$result")$moved" > "$dir/outcome"
 }
