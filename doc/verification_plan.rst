@@ -774,10 +774,7 @@ accept itself and compares the result with the record beats bit for bit, the
 padding and the beat count included. Words that the model leaves free (the
 crossing of the first BCR, a result word that depends on a table write) are
 taken from the decoded event for the second comparison, so only the code is
-judged there. The model holds every event to format version 4. Against RTL of
-version 3, which never compresses, the tests run with ``EB_EVENT_VERSION=3`` in
-the environment, and the compressed tests are listed as known issues until the
-encoder is merged.
+judged there. The model holds every event to format version 4.
 
 On every edge of every top-level test the testbench checks the ports against
 the reset timing of the interface. AWREADY, WREADY, ARREADY, BVALID, RVALID and

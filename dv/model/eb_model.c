@@ -73,11 +73,8 @@
 #define TIME_LIMIT 8
 #define TIME_TIMED 5
 #define TIME_FIELD 0x3FF
-/* Format version of every event. The environment variable EB_EVENT_VERSION sets another one for
- * a run against RTL of an earlier format. */
-#ifndef EB_EVENT_VERSION
+/* Format version of every event */
 #define EB_EVENT_VERSION 0x04
-#endif
 #define HEADER1_MODE 30
 #define HEADER1_COMPRESS 48
 
@@ -1421,10 +1418,6 @@ eb_model *eb_model_new(int num_slices) {
         if (dump && *dump) eb_model_comp_dump(m, dump);
     }
     m->event_version = EB_EVENT_VERSION;
-    {
-        const char *version = getenv("EB_EVENT_VERSION");
-        if (version && *version) m->event_version = (int)strtol(version, NULL, 0);
-    }
     return m;
 }
 
