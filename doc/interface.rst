@@ -1381,6 +1381,213 @@ words of an event rebuild the jet elements of its central crossing, but not the
 threshold in force, so the objects of a crossing next to a threshold commit
 cannot be rebuilt from events alone.
 
+Link test patterns
+------------------
+
+Every output lane can send a known pattern in place of its frames, and every
+input lane can check a known pattern in place of samples. Software can inject
+single errors on the output lanes to show that the far end detects them. We use
+these to commission a board and to find a faulty link without trigger data.
+
+Output lane numbers
+~~~~~~~~~~~~~~~~~~~
+
+The registers of this section number the output lanes the same way in both
+builds. Lanes that the build does not have read 0 in every register, and their
+bits are ignored when written.
+
+.. list-table:: Output lane numbers
+   :header-rows: 1
+
+   * - Lane
+     - Number ``l``
+     - Large build
+     - Small build
+   * - tower lane ``t``
+     - ``t``
+     - 0 to 11
+     - 0 to 2
+   * - jet lane ``j``
+     - ``12 + j``
+     - 12 to 15
+     - 12
+   * - object lane ``o``
+     - ``16 + o``
+     - 16 to 19
+     - 16
+
+Transmit modes
+~~~~~~~~~~~~~~
+
+Each output lane has a two-bit transmit mode in ``TX_MODE_LOW`` or
+``TX_MODE_HIGH``.
+
+.. list-table:: Transmit modes
+   :header-rows: 1
+
+   * - Code
+     - Mode
+     - Words sent
+   * - 0
+     - frames
+     - the frames of the Output frames section (the default)
+   * - 1
+     - PRBS-7
+     - the sequence of x^7 + x^6 + 1, 16 bits per cycle
+   * - 2
+     - PRBS-31
+     - the sequence of x^31 + x^28 + 1, 16 bits per cycle
+   * - 3
+     - fixed word
+     - ``TX_FIXED`` in every cycle
+
+The bit sequence ``b`` of PRBS-7 obeys ``b[k] = b[k-7] XOR b[k-6]`` and that
+of PRBS-31 ``b[k] = b[k-31] XOR b[k-28]``. Neither is sent inverted. A lane
+loads its generator with all ones when it enters the mode, that is, the bits
+before ``b[0]`` are all 1. Word ``i`` after the entry (word 0 in the entry
+cycle, word ``i`` ``i`` cycles later) holds ``b[16i]`` to ``b[16i+15]``, with
+the earliest bit ``b[16i]`` in bit 15. A serializer that sends bit 15 first
+therefore puts the sequence on the wire in order. The words depend only on the
+cycles since the entry.
+
+.. list-table:: First words after entry
+   :header-rows: 1
+
+   * - Mode
+     - Words 0 to 7
+   * - PRBS-7
+     - 0x020C, 0x28F2, 0x2CEA, 0x7D0E, 0x24DA, 0xDEC6, 0x9773, 0x2AFE
+   * - PRBS-31
+     - 0x0000, 0x000E, 0x0000, 0x00FC, 0x0000, 0x0E38, 0x0000, 0xFFF0
+
+The modes and ``TX_FIXED`` are shadow settings. After a commit at crossing
+``B`` every lane changes to its new mode exactly at the header cycle of frame
+``B``, ``T0(B) + 105``. A lane leaving frame mode sends its pattern from that
+cycle in place of frame ``B`` and every later frame. A lane entering frame mode
+sends frame ``B`` whole, with its header and CRC, as its first frame. A frame
+is therefore never cut. A lane enters a PRBS mode only when its mode changes,
+so a lane that keeps its PRBS mode over a commit keeps its sequence running,
+and a lane that changes from PRBS-7 to PRBS-31 or back enters the new mode with
+its seed. A lane in fixed-word mode sends the new ``TX_FIXED`` from the header
+cycle of frame ``B``.
+
+``m_lane_sof`` is high with every header cycle in every mode, so a receiver
+can keep its word count across a mode change. A lane in a pattern mode sends no
+frame, and the frames of the lanes in frame mode do not depend on the modes of
+their neighbours. After reset every lane is in frame mode.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+A write of 1 to ``COMMAND.inject`` requests one error on every lane selected
+by ``INJECT_MASK`` when the write's handshake completes, in cycle ``w``. The
+error lands on the first eligible word that the lane sends in cycle ``w + 8``
+or later, in the mode in force for that word:
+
+.. list-table:: Eligible words
+   :header-rows: 1
+
+   * - Mode
+     - Eligible word
+     - Error
+   * - frames
+     - the CRC word (word 14) of a frame
+     - bit 0 of the CRC inverted, header and payload unchanged
+   * - fixed word
+     - every word
+     - bit 0 of the word inverted
+   * - PRBS-7, PRBS-31
+     - every word from the word at the second ``m_lane_sof`` after the entry
+       cycle on, that is 30 cycles after the entry
+     - bit 0 of the word inverted, the generator runs on unchanged
+
+The 30 words after a PRBS entry are never eligible, because a receiver needs
+the first words of a sequence to acquire it and an error there would never be
+counted. Every request therefore produces exactly one inverted bit on each
+selected lane. Requests that land on the same word merge, so a second request
+before the first has been sent gives one error, not two. A request pending at a
+mode change lands by the rules of the new mode, for example on the CRC of frame
+``B``, on the fixed word sent at ``T0(B) + 105``, or on the word at
+``T0(B) + 135`` of a lane that enters a PRBS mode at ``B``. A lane that is not
+selected is never touched. Reset clears every pending request, and the lanes
+send nothing eligible before the first frame header after reset.
+
+``TX_STATUS`` bit ``l`` shows a pending request on lane ``l``. It reads 1 for a
+read whose address is taken from cycle ``w + 12`` up to 4 cycles before the
+word that carries the error leaves, and 0 for one taken 4 cycles after that
+word or later, unless a later request is pending. Reads taken in between may
+return either value.
+
+Receive modes
+~~~~~~~~~~~~~
+
+Each input lane ``s`` has a two-bit receive mode in ``RX_MODE``: 0 normal,
+1 PRBS-7 check, 2 PRBS-31 check, and 3, which acts as normal. The mode is a
+shadow setting. After a commit at crossing ``B`` a lane handles the words that
+arrive in cycle ``T0(B)`` and later in the new mode.
+
+In a check mode the lane's words go to the lane checker and not to the lock
+logic. The lane is UNLOCKED, every aligned word of its channels is masked (raw
+code 0 with the mask set, as for a word the lane did not deliver), and no word
+sets a parity flag, a channel flag, the lane flag or an error counter of the
+lane block. ``STATUS.all_locked`` reads 0 while any lane is in a check mode.
+When a lane returns to normal mode it starts lock acquisition from UNLOCKED,
+with no lane error for the markers that it missed. A lane that sends its
+markers from crossing ``B`` on sees the marker of crossing ``B`` in the skew
+window (CHECK), and its first unmasked word is the channel-0 word of crossing 0
+of the next orbit, which carries the confirming marker.
+
+Lane checker
+~~~~~~~~~~~~
+
+The checker keeps the last ``N`` bits received on its lane (``N`` = 7 for
+PRBS-7, 31 for PRBS-31), in arrival order with bit 15 of a word first, in every
+mode. This history is zero after reset. In normal mode the checker is off. On
+entry to a check mode, and on a change from one check mode to the other, it is
+searching with a count of zero.
+
+Searching. For each word the checker predicts its 16 bits from the bits
+received before them by the recurrence of the mode. A word matches when all 16
+bits equal the prediction and the ``N`` bits received up to and including the
+word are not all zero. A match adds one to the count and any other word sets it
+to zero. After the fourth match in a row the checker is locked from the next
+word on, and its generator holds the ``N`` bits received up to and including
+that fourth word. The all-zero state is the stuck state of the generator and
+never occurs in a true sequence, so a lane stuck at zero never locks. A lane
+stuck at one never matches, because the recurrence predicts 0 after ``N`` ones.
+Either lane reads as searching for as long as it is stuck. Words received while
+searching are not counted as errors.
+
+Locked. The generator runs on by 16 bits for every word, and every bit of the
+word that differs from it is counted once in ``LINK_ERRORS``, so a single bit
+error adds exactly 1. A word with more than four bits in error is a bad word.
+After the fourth bad word in a row the checker counts one lock loss in
+``LINK_STATUS`` and is searching, with a count of zero, from the next word on.
+The bit errors of those four words are counted. A slipped (dropped or repeated)
+word or a wrong sequence for the mode gives such runs, and random bit errors at
+any useful rate do not.
+
+.. list-table:: Checker counts
+   :header-rows: 1
+
+   * - Count
+     - Width
+     - Rule
+   * - bit errors (``LINK_ERRORS``)
+     - 32
+     - saturates at 0xFFFFFFFF
+   * - lock losses (``LINK_STATUS`` bits 15:0)
+     - 16
+     - saturates at 0xFFFF
+
+Both counts keep their values over mode changes. ``COMMAND.clear_counters``
+clears them with the other counters. After a clear whose handshake completes in
+cycle ``w`` they hold no word that arrived before cycle ``w`` and every word
+that arrived in cycle ``w + 16`` or later. A read whose address is taken in
+cycle ``r`` shows the state and counts of every word that arrived at the lane
+port in cycle ``r - 16`` or earlier and of no word that arrived after
+``r + 8``. The same window holds for ``RX_STATUS``.
+
 Commit and configuration timing
 -------------------------------
 
@@ -1455,6 +1662,10 @@ Each function switches at a fixed crossing:
        frames, the rate meters and the event header of ``B``
    * - seed threshold (``SEED_THRESHOLD``)
      - objects of crossing ``B``
+   * - transmit modes, ``TX_FIXED``
+     - the header cycle of frame ``B``, ``T0(B) + 105``
+   * - receive modes (``RX_MODE``)
+     - words arriving at the lane port in cycle ``T0(B)`` or later
 
 Values already in the histories keep the settings they were computed with. So
 around a commit a few crossings mix old and new settings, and the reference model
@@ -1965,7 +2176,8 @@ once.
    * - 0x0008
      - STATUS
      - RO
-     - 0 synchronized, 1 busy, 2 every lane locked
+     - 0 synchronized, 1 busy, 2 every lane locked (0 while a lane is in a
+       check mode)
    * - 0x000C
      - STICKY
      - RW1C
@@ -1980,7 +2192,7 @@ once.
      - COMMAND
      - WO
      - 0 tp, 1 spy, 2 spy_arm, 3 clear every channel and lane flag, 4 clear
-       counters
+       counters, 5 inject (see Link test patterns)
    * - 0x0018
      - ORBIT_COUNT
      - RO
@@ -2092,6 +2304,36 @@ once.
      - SEED_THRESHOLD
      - RW shadow
      - 11:0 seed threshold ``T`` (0), see Trigger objects
+   * - 0x0094
+     - TX_MODE_LOW
+     - RW shadow
+     - bits ``2l+1:2l`` transmit mode of output lane ``l`` = 0 to 15 (0
+       frames), see Link test patterns
+   * - 0x0098
+     - TX_MODE_HIGH
+     - RW shadow
+     - bits ``2(l-16)+1:2(l-16)`` transmit mode of output lane ``l`` = 16 to
+       19 (0)
+   * - 0x009C
+     - TX_FIXED
+     - RW shadow
+     - 15:0 fixed word (0)
+   * - 0x00C0
+     - RX_MODE
+     - RW shadow
+     - bits ``2s+1:2s`` receive mode of input lane ``s`` (0 normal)
+   * - 0x00C4
+     - INJECT_MASK
+     - RW live
+     - bit ``l`` selects output lane ``l`` for ``COMMAND.inject`` (0)
+   * - 0x00C8
+     - TX_STATUS
+     - RO
+     - bit ``l`` an injection is pending on output lane ``l``
+   * - 0x00CC
+     - RX_STATUS
+     - RO
+     - bit ``s`` the checker of input lane ``s`` is locked
    * - 0x00A0 + 4w
      - LEARN_MASK
      - RW live
@@ -2215,6 +2457,15 @@ block. Addresses of slices that the build does not have answer SLVERR.
      - LANE_STICKY
      - RW1C live
      - 0 lane error
+   * - 8
+     - LINK_ERRORS
+     - RO
+     - 31:0 bit errors found by the lane checker while locked (saturating)
+   * - 9
+     - LINK_STATUS
+     - RO
+     - 15:0 lock losses (saturating), 17:16 checker state (0 off, 1
+       searching, 2 locked)
    * - 4
      - SPY_ADDR
      - RW live
@@ -2304,7 +2555,20 @@ Meeting requests
    * - Commit that changes the orbit length
      - the new length applies from the commit orbit on
    * - Counter clear in the cycle of an increment
-     - the counter reads 0 afterwards
+     - the counter reads 0 afterwards (for the lane checker's counts see Link
+       test patterns, Lane checker)
+   * - ``COMMAND.inject`` while an injection is pending on a lane
+     - one error, on the word that the pending request lands on, when the
+       second request lands on the same word; otherwise a second error on
+       the first eligible word from ``w + 8`` after the first has been sent
+   * - ``COMMAND.inject`` and a mode commit on one lane
+     - the error lands on the first eligible word from ``w + 8`` in the mode
+       in force for that word, so a request pending at the header cycle of
+       frame ``B`` lands on the CRC of frame ``B``, the first fixed word, or
+       the word 30 cycles after a PRBS entry; ``TX_STATUS`` shows it pending
+       until then
+   * - ``INJECT_MASK`` write and ``COMMAND.inject`` close together
+     - the request uses the mask held when its handshake completes
    * - AXI4-Lite read while a ``TABLE_DATA`` write waits for its answer
      - read address taken after that write is answered
    * - ``TABLE_DATA`` write while a ``TABLE_DATA`` read waits for its answer

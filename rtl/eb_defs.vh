@@ -207,6 +207,42 @@
 `define EB_WORD_LANE_ERRORS 4'd1
 `define EB_WORD_LANE_STICKY 4'd2
 
+// Link test patterns: transmit modes and output lane numbers
+`define EB_TX_MODE_W 2
+`define EB_TX_FRAMES 2'd0
+`define EB_TX_PRBS7 2'd1
+`define EB_TX_PRBS31 2'd2
+`define EB_TX_FIXED 2'd3
+`define EB_OUT_LANES 20
+`define EB_OUT_TOWER_BASE 0
+`define EB_OUT_JET_BASE 12
+`define EB_OUT_OBJECT_BASE 16
+`define EB_TX_MODES_W 40
+`define EB_PRBS_W 31
+`define EB_PRBS7_W 7
+`define EB_PRBS7_TAP 6
+`define EB_PRBS31_TAP 28
+`define EB_INJECT_DELAY 8
+`define EB_INJECT_PRBS_SOFS 2
+`define EB_INJECT_BIT 0
+`define EB_COMMAND_INJECT 5
+
+// Link test patterns: receive modes and lane checker
+`define EB_RX_MODE_W 2
+`define EB_RX_NORMAL 2'd0
+`define EB_RX_PRBS7 2'd1
+`define EB_RX_PRBS31 2'd2
+`define EB_CHECK_OFF 2'd0
+`define EB_CHECK_SEARCH 2'd1
+`define EB_CHECK_LOCKED 2'd2
+`define EB_CHECK_LOCK_WORDS 3'd4
+`define EB_CHECK_LOSS_WORDS 3'd4
+`define EB_CHECK_BAD_BITS 5'd4
+`define EB_LINK_ERRORS_W 32
+`define EB_LINK_LOSSES_W 16
+`define EB_WORD_LINK_ERRORS 4'd8
+`define EB_WORD_LINK_STATUS 4'd9
+
 // Cluster seeding and object lanes
 `define EB_OBJECT_ROWS 15
 `define EB_OBJECT_ROW_W 4
