@@ -1384,6 +1384,10 @@ cannot be rebuilt from events alone.
 Link test patterns
 ------------------
 
+This section and its registers are specified but not yet built: in this
+release the registers of the section answer SLVERR and the lanes send frames
+only.
+
 Every output lane can send a known pattern in place of its frames, and every
 input lane can check a known pattern in place of samples. Software can inject
 single errors on the output lanes to show that the far end detects them. We use
