@@ -1607,9 +1607,9 @@ While the commit passes through the pipeline, in cycles ``T0(B)`` to
 ``T0(B) + 127``, writes to shadow registers, to ``COMMIT`` and to the bunch
 pattern are held off: the write handshake is not completed (AWREADY and WREADY
 stay low) until then. ``COMMIT.holdoff`` reads 1 in that time. Writes to
-shadow registers and to ``COMMIT`` are also held off in phase 14 of every
-crossing, and, while a commit is pending, in every cycle up to and including
-the cycle of the first BCR after reset, so that no such write completes in the cycle in which a commit is
+shadow registers other than the bunch pattern and to ``COMMIT`` are also held
+off in phase 14 of every crossing, and, while a commit is pending, in every
+cycle up to and including the cycle of the first BCR after reset, so that no such write completes in the cycle in which a commit is
 decided. A write that completes in phase 13 of the last crossing of an orbit,
 or earlier, belongs to the commit at the boundary that follows. A ``COMMIT``
 write that completes in the cycle of the first BCR after reset commits at the
@@ -1797,11 +1797,15 @@ holds that item until the trailer beat of its last event.
 The number of cycles between room appearing and the take is not fixed by this
 document, so when the stream moves, which accept of a burst is the first to
 overflow is free within these rules. When ``m_axis_tready`` is held low from an
-idle readout, the output stage takes the first accept, the descriptor slots take
+idle readout and every accept comes after the copy engine has taken the one
+before, the output stage takes the first accept, the descriptor slots take
 the next 16 as long as the derandomizer has room for them, and the queue takes
 the next 16. The accept after them overflows. For example, with window 5 and no
-zero suppression in the small build (93 beats an event), the 34th accept is the
-first to overflow.
+zero suppression (93 beats an event in the small build), accepts 30 cycles
+apart or more make the 34th accept the first to overflow on both builds.
+Accepts closer together can fill the queue before the copy engine takes them,
+so an earlier accept overflows (the 21st to 24th at 6 cycles apart) and none is
+lost.
 
 Reset
 ^^^^^
@@ -2536,7 +2540,8 @@ Meeting requests
      - the accept belongs to the crossing of that cycle
    * - AXI write during the commit hold-off
      - handshake delayed to the end of the hold-off, then written
-   * - Shadow or ``COMMIT`` write in phase 14
+   * - Shadow write other than the bunch pattern, or ``COMMIT`` write, in
+       phase 14
      - handshake delayed to a later cycle, after the commit if a commit is
        decided in that cycle
    * - AXI write and read of one address in one cycle
@@ -2574,7 +2579,8 @@ Meeting requests
    * - ``INJECT_MASK`` write and ``COMMAND.inject`` close together
      - the request uses the mask held when its handshake completes
    * - AXI4-Lite read while a ``TABLE_DATA`` write waits for its answer
-     - read address taken after that write is answered
+     - read address taken once that write has landed, at the earliest in the
+       cycle before its ``BVALID``
    * - ``TABLE_DATA`` write while a ``TABLE_DATA`` read waits for its answer
      - write handshake completed after that read is answered
    * - Install write and software write of one table entry in one crossing
