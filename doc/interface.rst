@@ -2582,7 +2582,16 @@ Meeting requests
      - read address taken once that write has landed, at the earliest in the
        cycle before its ``BVALID``
    * - ``TABLE_DATA`` write while a ``TABLE_DATA`` read waits for its answer
-     - write handshake completed after that read is answered
+     - write handshake completed once that read is answered, at the earliest
+       in the cycle in which its ``RVALID`` rises
+   * - ``TABLE_ADDR`` write that lands while a ``TABLE_DATA`` access waits
+     - the access and any increment take effect first, so the written address
+       stands as written (a write with only some byte strobes set merges with
+       the address as the access left it)
+   * - ``SPY_ADDR`` write that lands while a ``SPY_DATA`` read waits
+     - the order is free: either the read and its increment come first and the
+       written address stands, or the write comes first and the read uses the
+       written address and increments it
    * - Install write and software write of one table entry in one crossing
      - install first, the software value lands last
    * - Writes to different channels of one table word
