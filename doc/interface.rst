@@ -294,8 +294,9 @@ Fixed latency
 
 The header word of the frame of crossing ``n`` leaves in cycle ``T0(n) + 105`` on
 every output lane, for both builds, with every skew in the window, and after
-every reset and reconfiguration. Payload word ``k`` (1 to 13) leaves in
-``T0(n) + 105 + k`` and the CRC in ``T0(n) + 119``. The last payload word leaves
+every reset and reconfiguration, except for the frames that are not valid
+around the first BCR after reset (see Output frames). Payload word ``k`` (1 to
+13) leaves in ``T0(n) + 105 + k`` and the CRC in ``T0(n) + 119``. The last payload word leaves
 118 cycles after the nominal arrival of the channel-0 word of its crossing. A
 coarse delay of ``D`` crossings adds ``15D`` cycles to the age of the data, not
 to the frame timing.
@@ -354,12 +355,12 @@ Parity and masking
 Each input word is checked for even parity. A parity error on a locked lane sets
 the channel's sticky error flag and increments the lane's parity-error counter.
 
-The mask of a sample is decided when it is written to the align RAM and stored
-with it. A word is masked when any of these holds when it is written: the lane is
-not LOCKED, the word has a parity error, or the channel's sticky error flag is set.
+The mask of a sample is decided when it is written to the align RAM, in the
+cycle after it arrives, and stored with it. A word is masked when any of these
+holds when it is written: the lane is not LOCKED, the word has a parity error, or the channel's sticky error flag is set.
 The sticky flag blocks the word that sets it and every later word until software
 clears the flag. The first word unmasked after a clear is the first word of that
-channel written in the cycle after the write that clears the flag, or later.
+channel that arrives in the cycle of the clearing write's handshake or later.
 A clear in the same cycle as a new parity error on the channel leaves the flag
 set.
 
@@ -719,9 +720,10 @@ A table access waits for a free port cycle of the memory that holds the entry
 and is done within one crossing. The response of a ``TABLE_DATA`` write or read
 comes at most 32 cycles after its handshake (the later of AW and W for a write).
 A read returns the entry as it stands in some cycle between its AR handshake
-and its response. A write lands in some cycle between its handshake and its
-response, so a ``y[x]`` whose table read falls in between may see the old or
-the new value.
+and its response. ``y[n]`` of channels ``3j`` to ``3j+2`` of a slice reads its
+entry in cycle ``T0(n) + 52 + 3j``. A write lands in some cycle between its
+handshake and its response, so a ``y[n]`` whose table read falls in between
+may see the old or the new value.
 
 Three channels share each memory word (channels ``3j`` to ``3j+2`` of a slice),
 so every write to an entry reads the word, changes 13 bits and writes it back.
@@ -1260,11 +1262,15 @@ crossing's input arrived before the timing unit was synchronized or during
 reset. A not-valid frame has a zero payload and a correct CRC. The lanes and
 ``m_lane_sof`` come from registers, so in the first cycle after reset they are
 still zero. They stay zero until the first frame header, which leaves in the
-next phase-0 cycle (105 cycles is exactly 7 crossings, so header cycles are the
-phase-0 cycles), ``T0(1)`` unless a BCR moves the phase. Frames of crossings whose input was due before or during reset carry
+next phase-0 cycle, ``T0(1)`` unless a BCR moves the phase. A header leaves in
+every phase-0 cycle and carries the crossing that was current 105 cycles
+earlier, which is crossing ``n`` at ``T0(n) + 105`` while no BCR moves the
+phase. Frames of crossings whose input was due before or during reset carry
 crossing number 0 and are not valid, and so are the frames of crossings before
-the first BCR, which carry the free-running crossing number. The first BCR after reset may cut short a
-frame that is not valid, because it moves the phase.
+the first BCR, which carry the free-running crossing number. When the first BCR
+after reset cuts crossing ``m`` short, it also cuts short the frame being sent.
+That frame is sent again whole from ``T0(m+1)``, and crossing ``m`` gets no
+frame. All of these frames are not valid.
 
 Trigger objects
 ---------------
@@ -1606,7 +1612,10 @@ phase 14 (see below).
 While the commit passes through the pipeline, in cycles ``T0(B)`` to
 ``T0(B) + 127``, writes to shadow registers, to ``COMMIT`` and to the bunch
 pattern are held off: the write handshake is not completed (AWREADY and WREADY
-stay low) until then. ``COMMIT.holdoff`` reads 1 in that time. Writes to
+stay low) until then. ``COMMIT.holdoff`` reads 1 in that time. Every commit,
+whether or not it changes the bunch pattern, also copies the new active
+pattern bank into the shadow bank. ``COMMIT`` bit 2 reads 1 while this
+copy-back runs, from about ``T0(B) + 4`` to about ``T0(B) + 256``. Writes to
 shadow registers other than the bunch pattern and to ``COMMIT`` are also held
 off in phase 14 of every crossing, and, while a commit is pending, in every
 cycle up to and including the cycle of the first BCR after reset, so that no such write completes in the cycle in which a commit is
@@ -1659,6 +1668,9 @@ Each function switches at a fixed crossing:
        booked keeps the delay it was booked with
    * - playback and spy settings
      - crossing ``B``
+   * - rate meters (``RATE_CONFIG``)
+     - threshold from the ET of crossing ``B``, gate length judged at boundary
+       ``B`` with the new value
    * - ``BUNCH.apply``, ``BUNCH.install``
      - ``y[B]``
    * - input mode (``INPUT_MODE``)
@@ -2106,20 +2118,25 @@ Test pulses
 -----------
 
 A request (``tp_request`` or ``COMMAND.tp``) arms the sequencer, which then waits
-for phase 0 of crossing ``TP_CONFIG.crossing``. There it asserts ``tp_fire`` for
-one cycle and marks that crossing as a test-pulse crossing. ``TP_CONFIG.delay``
-crossings later, at phase 0, it inserts an internal accept flagged as a
-test-pulse event. It fires ``TP_REPEAT.count`` times (0 counts as 1),
-``TP_REPEAT.spacing`` orbits apart (0 counts as 1). A request while the sequence
-runs is ignored.
+for phase 0 of crossing ``X = TP_CONFIG.crossing``. There it asserts ``tp_fire``
+for one cycle and marks that crossing as a test-pulse crossing. A
+``tp_request`` strobe in cycle ``T0(X) - 1`` or earlier, or a ``COMMAND.tp``
+write whose handshake completes in ``T0(X) - 2`` or earlier, fires at
+``T0(X)``. ``TP_CONFIG.delay`` crossings later, at phase 0, the sequencer
+inserts an internal accept flagged as a test-pulse event. It fires
+``TP_REPEAT.count`` times (0 counts as 1), ``TP_REPEAT.spacing`` orbit starts
+apart (0 counts as 1), counting the orbit starts that a BCR forces. A pulse
+whose orbit is cut short before crossing ``X`` fires at crossing ``X`` of the
+next orbit that reaches it. A request while the sequence runs is ignored.
 
 Spy, playback and rate meters
 -----------------------------
 
 The spy memory of each slice records, in a ring of 32 crossings, either the sample
 words (offset 24) or the result words (offset 79) of its 15 channels, chosen by
-``SPY_CONFIG.source``. Recording starts with the first whole crossing after
-reset or after an arm. A trigger (``COMMAND.spy``, an accept when
+``SPY_CONFIG.source``. Recording starts with the first crossing whose sample
+words (offset 24) all come after the reset or the arm, also when the spy
+records result words. A trigger (``COMMAND.spy``, an accept when
 ``SPY_CONFIG.on_accept`` is set, ``tp_fire`` when ``SPY_CONFIG.on_test_pulse`` is
 set) marks the crossing that the recording shows when the trigger reaches it
 (for example ``tp_fire`` at ``T0(x)`` marks crossing ``x - 2`` of the samples or
@@ -2144,16 +2161,21 @@ loaded through ``PLAYBACK_ADDR`` (same layout as ``SPY_ADDR``) and
 in the same way. When ``PLAYBACK_CONFIG.enable`` is committed, the aligned word of
 crossing ``n`` of channel ``c`` becomes playback word ``(n mod length, c)``, where
 ``n`` is the crossing number and ``length`` is ``PLAYBACK_CONFIG.length`` plus 1
-(1 to 32). Bits 13:0 are the raw code and bit 14 the mask. A word written while
-playback runs is used from the next crossing that reads it after the write has
-landed, and configuration writes must be at least three cycles apart, which the
+(1 to 32). Bits 13:0 are the raw code and bit 14 the mask. Crossing ``n`` reads
+the words of channels ``4k`` to ``4k+3`` together, in cycle
+``T0(n) + 4k + 20``. A ``PLAYBACK_DATA`` write whose handshake completes in
+cycle ``h`` is used by every read in cycle ``h + 3`` or later and by none
+before. Configuration writes must be at least three cycles apart, which the
 register file guarantees.
 
 The rate meter of each channel counts crossings whose tower ET is at or above
 ``RATE_CONFIG.threshold``, with a 16-bit saturating counter, over a gate of
-``RATE_CONFIG.gate`` orbits (0 acts as 1). At the end of every gate the counts
-are copied to the readable bank and the counters restart. The first gate starts
-at reset, and crossings whose input arrived before reset ended are not counted.
+``RATE_CONFIG.gate`` orbits (0 acts as 1). A crossing counts in the gate of its
+own orbit. At the end of every gate the counts are copied to the readable bank
+and the counters restart. The first gate starts at reset, and crossings whose
+input arrived before reset ended are not counted. Every later crossing counts,
+those before the first BCR included. Their tower ET is 0, so they are counted
+only at threshold 0.
 The meters of partner channels do not count oversampled crossings.
 
 Register map
@@ -2460,7 +2482,8 @@ block. Addresses of slices that the build does not have answer SLVERR.
    * - 1
      - LANE_ERRORS
      - RO
-     - 15:0 parity errors, 31:16 marker errors (both saturating)
+     - 15:0 parity errors, 31:16 marker errors (both saturating, cleared by
+       COMMAND bit 4)
    * - 2
      - LANE_STICKY
      - RW1C live

@@ -446,7 +446,8 @@
 #define EB_LANE_STATUS_SKEW_SHIFT           4
 #define EB_LANE_STATUS_SKEW_MASK            0x000000F0u
 
-/* LANE_ERRORS (RO), both counts saturate */
+/* LANE_ERRORS (RO), both counts saturate, cleared by
+ * EB_COMMAND_CLEAR_COUNTERS */
 #define EB_LANE_ERRORS_PARITY_SHIFT         0
 #define EB_LANE_ERRORS_PARITY_MASK          0x0000FFFFu
 #define EB_LANE_ERRORS_MARKER_SHIFT         16
