@@ -150,13 +150,13 @@ All figures are in `doc/results.rst`, with the test that measured each.
 |---|---|---|---|
 | Latency | ET within 8 crossings (120 cycles) of its peak sample's input word | at most 115 cycles, ET of crossing n always in the frame of crossing n (header at T0(n)+105), both builds | `make test` (`latency_small`, `latency_large`) |
 | Readout throughput | no accept lost, busy under 1 % of crossings | small 2,606 of 2,606 accepts, busy 0 %; large 546 of 546, busy 0 %; with compression the same, record beats 0.453 (small) and 0.448 (large) of the uncompressed form; with uniform random codes (no target) 497 of 497 and 141 of 141 accepts, busy 0 % | `make test` (`throughput_small`, `throughput_large`, `throughput_comp_*`, `throughput_incompressible_*`) |
-| Efficiency, unsaturated | at least 99.5 % | 99.967 % (small), 99.963 % (large) | `make test` (`efficiency_unsat_*`) |
-| Efficiency, unsaturated, train baseline | at least 99.5 % | with the learned correction 99.908 % (small), 99.925 % (large); without it 89.108 % and 88.488 % | `make test` (`efficiency_bunch_*`) |
-| Efficiency, saturated | at least 99 % | 99.405 % (small), 99.495 % (large) | `make test` (`efficiency_sat_*`) |
+| Efficiency, unsaturated | at least 99.5 %, amplitudes uniform from 10 sigma to saturation at random phase (PF-03) | 99.967 % (small), 99.963 % (large); the Identification settings study gives 92.08 % at 10 to 15 sigma and 98.521 % for a log-uniform spectrum | `make test` (`efficiency_unsat_*`) |
+| Efficiency, unsaturated, train baseline | at least 99.5 %, PF-03 population and phase | with the learned correction 99.908 % (small), 99.925 % (large); without it 89.108 % and 88.488 % | `make test` (`efficiency_bunch_*`) |
+| Efficiency, saturated | at least 99 %, amplitudes log-uniform from 1.5 to 50 times saturation at a tuned phase of -7 ns with ±5 ns jitter (PF-04) | 99.405 % (small), 99.495 % (large); at random phase the Identification settings study gives 81.103 % | `make test` (`efficiency_sat_*`) |
 | Efficiency, unsaturated, four coefficient sets across trains | at least 99.5 % | 99.917 % (small), 99.925 % (large) | `make test` (`efficiency_sets_unsat_*`) |
 | Efficiency, saturated, four coefficient sets across trains | at least 99 % | 99.745 % (small), 99.770 % (large) | `make test` (`efficiency_sets_sat_*`) |
-| Efficiency, unsaturated, oversampled mode (primary channels) | at least 99.5 % | 99.932 % (small), 99.938 % (large) | `make test` (`efficiency_os_unsat_*`) |
-| Efficiency, saturated, oversampled mode (primary channels) | at least 99 % | 99.395 % (small), 99.345 % (large) | `make test` (`efficiency_os_sat_*`) |
+| Efficiency, unsaturated, oversampled mode (primary channels) | at least 99.5 %, PF-03 population and phase | 99.932 % (small), 99.938 % (large) | `make test` (`efficiency_os_unsat_*`) |
+| Efficiency, saturated, oversampled mode (primary channels) | at least 99 %, PF-04 population and phase | 99.395 % (small), 99.345 % (large) | `make test` (`efficiency_os_sat_*`) |
 | Latency, oversampled mode | as above | at most 115 cycles (primaries 95 to 112, partner time words 98 to 115), every ET and time word in the frame of its own crossing, header at T0(n)+105 in both modes | `make test` (`latency_os_small`, `latency_os_large`) |
 | Time resolution, oversampled mode | no figure set (printed only) | bias 0.348 ns, RMS 0.837 ns over 19,981 timed pulses (large); 0.343 ns and 0.840 ns (small); per sixteenth of a crossing in `doc/results.rst` | `make test` (`time_resolution_*`) |
 | Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds on the release 1.5 RTL (large 6 ps, small 6 ps); layout of the units this release changed (`eb_readout` with the encoder and packer, `eb_regs`, `eb_timing`, and `eb_bunch_ped`, `eb_slice` and `eb_slice_odd` after a reset change in `eb_bunch_ped`) and the small build's reset run: all routed with no DRC violation, met setup and hold at WC and BC (thinnest: `eb_slice_odd` 11.9 ps hold at BC, `eb_readout` 44.0 ps setup at WC), proved equal to their RTL, reset runs passing; the other layout runs are those of releases 1.4 (thinnest `eb_frame` 3.7 ps hold at BC) and 1.3 | `make synth`, `make pnr` |
