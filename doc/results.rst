@@ -1515,10 +1515,12 @@ Layout
 
 The small build is far past 40,000 cells, so ``make pnr`` lays it out unit by
 unit, every unit from ``syn/config.mk`` and ``syn/eb_top.sdc``. The slice units,
-``eb_timing`` and ``eb_reset_tree`` take their default parameters (for the
-reset tree that is 16 slices, as in the large build), and the other chip-level
-units, ``eb_bunch_learn`` among them, take those of the small build
-(``NUM_SLICES=4``). ``eb_slice`` is laid out whole, and its parts from
+``eb_timing``, ``eb_cluster`` and ``eb_reset_tree`` take their default
+parameters (for the cluster finder and the reset tree that is 16 slices, as in
+the large build). The chip-level units ``eb_sum``, ``eb_frame``,
+``eb_readout``, ``eb_regs`` and ``eb_bunch_learn`` are laid out at the size of
+the small build (``NUM_SLICES=4``) only, so those of the large build, its
+readout among them, have no layout. ``eb_slice`` is laid out whole, and its parts from
 ``eb_align`` to ``eb_cal``, with ``eb_bunch_ped``, also on their own. The spy
 and playback memories have no layout of their own.
 

@@ -186,6 +186,8 @@ stream buffer's room promise to the packer is checked in simulation only, and
 the encoder holds 3,102 flip-flops against a planned 2,000; in oversampled mode the time word of
 pulses that peak 6 to 11 ns after the on-time instant falls up to 1.8 ns late
 on average; `latency_os` measures only the late lanes sent as soon as they are
-sampled, and review case R36 is reached in a unit test only. The block is laid
-out unit by unit from one config and SDC, because the small build is far past
-40,000 cells.
+sampled, and review case R36 is reached in a unit test only. Because the small build is
+far past 40,000 cells, the block is laid out unit by unit from one config and
+SDC, and the chip-level units (`eb_sum`, `eb_frame`, `eb_readout`, `eb_regs`,
+`eb_bunch_learn`) at the small build's size only, so those of the large build,
+its readout among them, have no layout.
