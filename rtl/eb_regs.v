@@ -313,10 +313,15 @@ module eb_regs #(
       bp_req_ready;
 
   // A TABLE_DATA write is taken only while no TABLE_DATA read is between its
-  // AR handshake and its answer, so the slices see one access at a time.
+  // AR handshake and its answer, so the slices see one access at a time. A
+  // TABLE_ADDR write waits out the cycle after the AR handshake of a
+  // TABLE_DATA read (eb_regs_table).
+  wire wr_addr_hold;
+
   assign wr_req_ready = wr_decoded_reg &&
       ((wr_region_reg == REGION_PATTERN) ? pattern_write_go :
-       (wr_region_reg == REGION_TABLE) ? !rd_table_pending : !(wr_held_reg && write_hold));
+       (wr_region_reg == REGION_TABLE) ? !rd_table_pending :
+       !(wr_held_reg && write_hold) && !((wr_region_reg == REGION_GLOBAL) && wr_addr_hold));
 
   // write actions
   wire wr_ok = wr_accept && wr_writable_reg;
@@ -425,6 +430,7 @@ module eb_regs #(
       .rd_value         (rd_table_value),
       .rd_hold          (rd_hold),
       .rd_table_pending (rd_table_pending),
+      .wr_addr_hold     (wr_addr_hold),
       .table_g_exists   (table_g_exists),
       .table_write_start(table_write_start),
       .table_write_done (table_write_done),

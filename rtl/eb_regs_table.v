@@ -1,7 +1,8 @@
 // Table port and learning set-up. TABLE_ADDR points at one entry of the
 // bunch-position correction, and every TABLE_DATA access goes to its slice as
 // one request that waits for table_ack. A TABLE_DATA read and write never
-// overlap, so the slices see one access at a time.
+// overlap, so the slices see one access at a time. An access steps x when it
+// starts, so it comes before a TABLE_ADDR write that lands while it waits.
 `include "eb_defs.vh"
 
 module eb_regs_table #(
@@ -26,6 +27,7 @@ module eb_regs_table #(
     output wire [31:0] rd_value,
     output wire        rd_hold,
     output wire        rd_table_pending,
+    output wire        wr_addr_hold,
     output wire        table_g_exists,
     output wire        table_write_start,
     output wire        table_write_done,
@@ -58,11 +60,15 @@ module eb_regs_table #(
 
   `include "eb_merge_bytes.vh"
 
-  // table address, stepped by every completed TABLE_DATA access
+  // Table address. A TABLE_DATA access steps x in the cycle it starts, with
+  // the x and increment bit that it takes, so the access and its step come
+  // before a TABLE_ADDR write that lands while it waits. No read sees the
+  // step before the answer: reads are held while a table write waits, and a
+  // TABLE_DATA read keeps the read channel.
   reg [`EB_BUNCH_ADDR_W-1:0] table_x_reg;
   reg [`EB_CHANNEL_G_W-1:0] table_g_reg;
   reg table_increment_reg;
-  wire table_done;
+  wire table_step;
 
   wire [31:0] table_addr_word = {table_increment_reg, 7'd0, table_g_reg, 4'd0, table_x_reg};
   /* verilator lint_off UNUSEDSIGNAL */
@@ -78,7 +84,7 @@ module eb_regs_table #(
       table_x_reg         <= table_addr_merged[11:0];
       table_g_reg         <= table_addr_merged[23:16];
       table_increment_reg <= table_addr_merged[31];
-    end else if (table_done && table_increment_reg) begin
+    end else if (table_step) begin
       table_x_reg <= table_x_reg + 1'b1;
     end
   end
@@ -110,8 +116,9 @@ module eb_regs_table #(
   wire [`EB_CORR_W-1:0] table_strobe_mask = {
     {(`EB_CORR_W - 8) {wr_req_strb[1]}}, {8{wr_req_strb[0]}}
   };
+  wire table_done = table_busy_reg && table_ack;
 
-  assign table_done = table_busy_reg && table_ack;
+  assign table_step = (table_write_start || table_read_start) && table_increment_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -151,11 +158,17 @@ module eb_regs_table #(
   // the write's answer as well as its own and could miss its response limit,
   // so no read address is taken while such a write waits or runs.
   wire rd_table_addr = (rd_req_addr[15:2] == {8'd0, WORD_TABLE_DATA});
+  wire rd_table_arrived = read_idle && rd_req_valid && rd_table_addr;
 
   assign rd_hold = wr_table || (table_busy_reg && table_write_reg);
-  assign rd_table_pending = (read_idle && rd_req_valid && rd_table_addr) || read_table_decode ||
-      read_table_wait;
+  assign rd_table_pending = rd_table_arrived || read_table_decode || read_table_wait;
   assign table_write_done = table_done && table_write_reg;
+
+  // A TABLE_DATA read takes TABLE_ADDR and steps x two cycles after its AR
+  // handshake, in its decode cycle. A TABLE_ADDR write is held in that cycle
+  // and the one before, so every one taken after the AR handshake comes after
+  // the read and its step, and merges with the stepped x.
+  assign wr_addr_hold = (rd_table_arrived || read_table_decode) && (wr_word == WORD_TABLE_ADDR);
 
   // learning set-up, live
   reg learn_enable_reg;

@@ -464,27 +464,28 @@ module eb_regs_tb;
     return r;
   endfunction
 
-  // TABLE_DATA accesses between handshake and response, and whether their
-  // channel exists, so that the model steps x when they complete
-  logic table_write_open = 1'b0;
-  logic table_read_open = 1'b0;
-  logic table_write_exists;
-  logic table_read_exists;
+  // A TABLE_DATA access to an existing channel steps x when the increment
+  // bit is set. The access and its step come before every TABLE_ADDR write
+  // whose handshake follows the access's own handshake (AW and W, or AR), so
+  // the model steps x at that handshake, and nothing can read TABLE_ADDR
+  // between there and the answer. A TABLE_ADDR write in the cycle of the AR
+  // handshake comes first here, as in the unit.
+  function automatic logic [31:0] table_addr_stepped(logic [31:0] addr);
+    if (addr[31] && int'(addr[23:16]) < CHANNELS) addr[11:0] = addr[11:0] + 12'd1;
+    return addr;
+  endfunction
 
   always @(posedge clk) begin
     logic [4:0] sticky_clear;
     logic counters_clear;
     logic [31:0] next_reg[GLOBAL_WORDS];
     logic discard_clear;
-    logic table_steps;
     access_t a;
     int word;
     if (!rst_n) begin
       model_reg <= default_registers();
       model_sticky <= '0;
       model_discard <= 1'b0;
-      table_write_open <= 1'b0;
-      table_read_open <= 1'b0;
       model_overflow_count <= '0;
       model_data_lost_count <= '0;
       model_event_count <= '0;
@@ -512,23 +513,6 @@ module eb_regs_tb;
       counters_clear = 1'b0;
       next_reg = model_reg;
 
-      // x steps once per completed TABLE_DATA access to an existing channel
-      table_steps = 1'b0;
-      if (table_write_open && bvalid && bready) begin
-        table_write_open <= 1'b0;
-        table_steps = table_write_exists;
-      end
-      if (table_read_open && rvalid && rready) begin
-        table_read_open <= 1'b0;
-        table_steps = table_steps || table_read_exists;
-      end
-      if (table_steps && model_reg[WORD_TABLE_ADDR][31])
-        next_reg[WORD_TABLE_ADDR][11:0] = model_reg[WORD_TABLE_ADDR][11:0] + 12'd1;
-      if (arvalid && arready && araddr == TABLE_DATA) begin
-        table_read_open   <= 1'b1;
-        table_read_exists <= int'(model_reg[WORD_TABLE_ADDR][23:16]) < CHANNELS;
-      end
-
       model_command <= '0;
       model_commit  <= 1'b0;
       if (write_handshake) begin
@@ -536,10 +520,8 @@ module eb_regs_tb;
         a = classify(awaddr);
         word = int'(awaddr[15:2]);
         if (a.held && commit_holdoff) held_writes_in_holdoff++;
-        if (a.kind == KIND_TABLE) begin
-          table_write_open   <= 1'b1;
-          table_write_exists <= int'(model_reg[WORD_TABLE_ADDR][23:16]) < CHANNELS;
-        end
+        if (a.kind == KIND_TABLE)
+          next_reg[WORD_TABLE_ADDR] = table_addr_stepped(model_reg[WORD_TABLE_ADDR]);
         if (a.kind == KIND_GLOBAL && a.writable) begin
           case (word)
             1: model_commit <= wstrb[0] && wdata[0];
@@ -555,6 +537,8 @@ module eb_regs_tb;
           endcase
         end
       end
+      if (arvalid && arready && araddr == TABLE_DATA)
+        next_reg[WORD_TABLE_ADDR] = table_addr_stepped(next_reg[WORD_TABLE_ADDR]);
       model_irq <= |({model_discard, any_channel_error, any_lane_error, model_sticky} &
                      model_reg[4][7:0]);
       model_sticky <= (model_sticky & ~sticky_clear) |
@@ -1768,6 +1752,143 @@ module eb_regs_tb;
              table_write_worst, table_read_worst);
   endtask
 
+  // cycles of the last AR handshake of a TABLE_DATA read, of its R handshake
+  // and of the last TABLE_ADDR write handshake
+  int   table_data_ar_cycle = -1;
+  int   table_data_r_cycle = -1;
+  int   table_addr_write_cycle = -1;
+  logic table_data_reading = 1'b0;
+
+  always @(posedge clk) begin
+    if (arvalid && arready) table_data_reading = (araddr == TABLE_DATA);
+    if (arvalid && arready && araddr == TABLE_DATA) table_data_ar_cycle = cycle;
+    if (rvalid && rready && table_data_reading) table_data_r_cycle = cycle;
+    if (write_handshake && awaddr == TABLE_ADDR) table_addr_write_cycle = cycle;
+  end
+
+  // A TABLE_ADDR write whose handshake comes after the AR handshake of a
+  // TABLE_DATA read, while the read waits: the read and its step of x come
+  // first, so the written address stands as written, and a write with some
+  // byte strobes merges with the address as the read left it. A write whose
+  // handshake comes first is used by the read and stepped by it. In the
+  // cycle of the AR handshake either order holds, if the read and x agree.
+  task automatic test_table_addr_meets_read();
+    logic [31:0] start_list[$] = '{
+        32'h000A_0AEF,
+        32'h800A_0AEF,
+        32'h800A_0AEF,
+        32'h800A_0AEF,
+        32'h800A_0AEF,
+        32'h800A_0AEF,
+        32'h800A_0FFF,
+        32'h800A_0AEF,
+        32'h80FF_0AEF
+    };
+    logic [31:0] data_list[$] = '{
+        32'h802E_0567,
+        32'h802E_0567,
+        32'h002E_0567,
+        32'h002E_0567,
+        32'h002E_0567,
+        32'h002E_0567,
+        32'h0000_FF00,
+        32'h80FF_0567,
+        32'h802E_0567
+    };
+    logic [3:0] strb_list[$] = '{4'hF, 4'hF, 4'hF, 4'h8, 4'h1, 4'h4, 4'h2, 4'hF, 4'hF};
+    int delays[2] = '{24, 3};
+    int met = 0;
+    int met_first = 1000;
+    int met_last = -1;
+    foreach (delays[d]) begin
+      table_delay_min = delays[d];
+      table_delay_max = delays[d];
+      foreach (start_list[c]) begin
+        for (int s = -4; s <= 30; s++) begin
+          logic [31:0] start_addr = start_list[c];
+          logic [31:0] data = data_list[c];
+          logic [3:0] strb = strb_list[c];
+          logic [31:0] read_data;
+          logic [31:0] addr_after;
+          logic [1:0] read_resp;
+          logic [1:0] resp;
+          logic [31:0] first_addr[2];
+          logic [31:0] first_read[2];
+          logic [1:0] first_resp[2];
+          logic [31:0] first_after[2];
+          bit order_ok[2];
+          int k;
+          // order 0: the read and its step first; 1: the write first
+          first_addr[0] = start_addr;
+          first_after[0] = merge(table_addr_stepped(start_addr), data, strb) &
+              global_mask(WORD_TABLE_ADDR);
+          first_addr[1] = merge(start_addr, data, strb) & global_mask(WORD_TABLE_ADDR);
+          first_after[1] = table_addr_stepped(first_addr[1]);
+          for (int o = 0; o < 2; o++) begin
+            int g = int'(first_addr[o][23:16]);
+            first_resp[o] = (g < CHANNELS) ? OKAY : SLVERR;
+            first_read[o] = (g < CHANNELS) ?
+                sign_extend(table_entry_g(g, int'(first_addr[o][11:0]))) : 32'd0;
+          end
+          write_expect(TABLE_ADDR, start_addr, 4'hF, OKAY);
+          fork
+            begin
+              if (s < 0) wait_cycles(-s);
+              axi_read(TABLE_DATA, read_data, read_resp);
+            end
+            begin
+              if (s > 0) wait_cycles(s);
+              write_expect(TABLE_ADDR, data, strb, OKAY);
+            end
+          join
+          k = table_addr_write_cycle - table_data_ar_cycle;
+          if (k > 0 && table_addr_write_cycle < table_data_r_cycle) begin
+            met++;
+            if (k < met_first) met_first = k;
+            if (k > met_last) met_last = k;
+          end
+          axi_read(TABLE_ADDR, addr_after, resp);
+          if (resp !== OKAY) fail("TABLE_ADDR read refused");
+          for (int o = 0; o < 2; o++) begin
+            order_ok[o] = (read_resp === first_resp[o]) && (read_data === first_read[o]) &&
+                (addr_after === first_after[o]);
+          end
+          if (!((k > 0) ? order_ok[0] : (k < 0) ? order_ok[1] : (order_ok[0] || order_ok[1])))
+            fail($sformatf(
+                 {
+                   "TABLE_ADDR 0x%08x, write of 0x%08x strobes %b taken %0d cycles after the AR ",
+                   "of a TABLE_DATA read (answer delay %0d): the read gave %b 0x%08x and TABLE_ADDR ",
+                   "then reads 0x%08x; read first: %b 0x%08x and 0x%08x, write first: %b 0x%08x ",
+                   "and 0x%08x"
+                 },
+                 start_addr,
+                 data,
+                 strb,
+                 k,
+                 delays[d],
+                 read_resp,
+                 read_data,
+                 addr_after,
+                 first_resp[0],
+                 first_read[0],
+                 first_after[0],
+                 first_resp[1],
+                 first_read[1],
+                 first_after[1]
+                 ));
+        end
+      end
+    end
+    table_delay_min = 1;
+    table_delay_max = 24;
+    if (met < 100) fail($sformatf("only %0d TABLE_ADDR writes met a waiting TABLE_DATA read", met));
+    $display(
+        "TABLE_ADDR writes met by a waiting TABLE_DATA read: %0d, %0d to %0d cycles after its AR",
+        met, met_first, met_last);
+    table_point(0, 0, 1'b0);
+    read_expect(TABLE_ADDR, expected_global(WORD_TABLE_ADDR), OKAY);
+  endtask
+
   // held writes wait for the end of the hold-off, live ones do not
   task automatic test_holdoff();
     logic [15:0] held_addresses[$];
@@ -2424,6 +2545,8 @@ module eb_regs_tb;
     $display("bunch pattern done at cycle %0d", cycle);
     test_table();
     $display("bunch-position table done at cycle %0d", cycle);
+    test_table_addr_meets_read();
+    $display("TABLE_ADDR writes beside TABLE_DATA reads done at cycle %0d", cycle);
     test_reset_in_transfer();
     $display("reset in transfer done at cycle %0d", cycle);
     test_input_mode();
