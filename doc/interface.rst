@@ -2610,7 +2610,11 @@ Meeting requests
    * - ``TABLE_ADDR`` write that lands while a ``TABLE_DATA`` access waits
      - the access and any increment take effect first, so the written address
        stands as written (a write with only some byte strobes set merges with
-       the address as the access left it)
+       the address as the access left it); the write handshake is delayed by
+       up to two cycles after the AR handshake of a ``TABLE_DATA`` read, and a
+       ``TABLE_ADDR`` write whose handshake falls in the cycle of that AR
+       handshake or earlier comes first, so the read uses and increments the
+       written address
    * - ``SPY_ADDR`` write that lands while a ``SPY_DATA`` read waits
      - the order is free: either the read and its increment come first and the
        written address stands, or the write comes first and the read uses the
