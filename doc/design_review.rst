@@ -199,9 +199,10 @@ the suite.
        crossings or none when each window is worked out as if its neighbours
        used the same set.
      - medium
-     - The right crossing is the one the noise-free model identifies with the
-       sets actually assigned. Pulses next to a set change are printed as a
-       bin of their own.
+     - For a pulse next to a set change the right crossing is the one the
+       noise-free model identifies with the sets actually assigned. Every
+       other pulse is scored against the crossing nearest its maximum, and
+       both groups are printed as bins of their own.
      - ``efficiency_sets_*``
    * - R22
      - Channel 7 is installed and applying while channel 30 learns. A commit

@@ -1077,9 +1077,22 @@ Right crossing
 The right crossing of a pulse is taken from the generated pulse time alone: it
 is the crossing ``n`` whose sampling instant lies within 12.5 ns of the pulse
 maximum, that is ``-12.5 ns <= t_max - t_n < 12.5 ns``. It does not depend on
-the filter, so a filter that shifts pulses by a crossing is scored as wrong. The
-tests with four coefficient sets use the definition given with them under
-Efficiency.
+the filter, so a filter that shifts pulses by a crossing is scored as wrong.
+
+The tests with four coefficient sets keep this definition for every pulse whose
+right crossing ``n`` and the two crossings either side of it use one set. The
+peak tests of ``n - 1``, ``n`` and ``n + 1`` then read ``y[n-2]`` to ``y[n+2]``,
+all from one filter, so a set tuned as set 0 is (see Identification settings)
+puts its boundary between two crossings where this definition does. Where
+those five crossings do not all use one set, the peak test compares outputs of
+two filters, whose boundaries no longer meet, and a pulse there can have two
+right crossings or none by the definition above (review case R21). Only for
+these pulses is the right crossing the one that a noise-free copy of the
+reference model identifies, fed with the same register writes and the pulses
+without noise. If the noise-free model identifies no crossing or more than one
+in the pulse window, the pulse counts as a miss. Note that this reference
+cannot see a filter that moves every pulse by a crossing, which is why it is
+used only next to a set change.
 
 Efficiency
 ~~~~~~~~~~
@@ -1105,16 +1118,14 @@ Efficiency
   filled crossings and gaps of 6, and limits 5, 11 and 17, so that every train
   uses all four sets. Set 0 is the tuned filter of ``bcid_settings.rst`` and
   sets 1 to 3 are a matched filter, a three-tap filter and a filter with
-  negative outer taps, each with the gain of set 0 at the same drop. Where
-  neighbouring crossings use different filters their decision windows no
-  longer meet at the crossing boundary, so for these tests the right crossing
-  is the one that the reference model identifies on the noise-free pulse with
-  the sets of its crossings. A pulse whose noise-free window holds no
-  identification or more than one counts as a miss. The figures are printed
-  overall, per amplitude bin, by the set of the right crossing, and for pulses
-  next to a set change (the sets of the crossings from two before to two
-  after the right crossing are not all equal). The figure against the crossing
-  nearest the pulse maximum is printed as well.
+  negative outer taps. The right crossing is the one
+  nearest the pulse maximum, except next to a set change, where it comes from
+  the noise-free model (see Right crossing). The figures are held to the same
+  limits and printed overall, per amplitude bin, away from set changes and next
+  to them, and away from set changes per set. Every pulse scored against the
+  crossing nearest its maximum alone, and against the noise-free model alone,
+  is printed as well. The test fails if a set has no pulse away from set
+  changes.
 * In oversampled mode (``efficiency_os_unsat``, ``efficiency_os_sat``): the
   PF-03 and PF-04 populations on the primary channels of every pair, with the
   late lanes carrying the same pulses 12.5 ns later. The figures are held to

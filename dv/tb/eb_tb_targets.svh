@@ -1497,20 +1497,23 @@ class eb_test_efficiency_bunch extends eb_test_efficiency;
   endfunction
 endclass
 
-// PF-03 and PF-04 with four coefficient sets in use across the bunch trains. The right crossing
-// of a pulse is the one that a noise-free copy of the reference model identifies with the sets
-// of its crossings, because where neighbouring crossings use different filters their decision
-// windows no longer meet at the crossing boundary.
+// PF-03 and PF-04 with four coefficient sets in use across the bunch trains. A pulse is scored
+// against the crossing nearest its maximum when the crossings from two before to two after that
+// one share a set, since the peak tests of the crossing and its neighbours then read one filter.
+// Otherwise the peak test compares outputs of two filters whose decision windows no longer meet
+// at the crossing boundary, and the right crossing is the one that a noise-free copy of the
+// reference model identifies with the sets of its crossings.
 class eb_set_score;
-  longint time_right;
-  bit     time_good;
-  bit     model_good;
-  bit     defined;
-  bit     multiple;
-  bit     near_change;
-  int     right_set;
-  string  sets;
-  string  clean;
+  longint nearest;
+  bit    time_good;
+  bit    clean_good;
+  bit    model_good;
+  bit    defined;
+  bit    multiple;
+  bit    near_change;
+  int    right_set;
+  string sets;
+  string clean;
 endclass
 
 class eb_test_efficiency_sets extends eb_test_efficiency;
@@ -1529,6 +1532,7 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
   eb_clean_model clean;
   eb_set_score info[$];
   longint unknown_windows;
+  longint unknown_sets;
 
   function new(eb_env env, string name);
     super.new(env, name);
@@ -1627,16 +1631,16 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
     end
   endfunction
 
-  // right when the window holds exactly one identification, in the crossing that the
-  // noise-free model identifies as the only one of the window
+  // Right when the window holds exactly one identification, in the crossing nearest the maximum
+  // or, next to a set change, in the one crossing that the noise-free model identifies
   function void score_sets(eb_target_pulse p);
     int          g = p.channel;
     int          count = 0;
-    bit          hit = 0;
-    bit          time_hit = 0;
-    longint      clean_ids     [$];
+    longint      nearest = p.right;
+    longint      clean_ids         [$];
+    longint      ids               [$];
     eb_set_score s = new;
-    s.time_right = p.right;
+    s.nearest = nearest;
     for (longint x = p.window_low; x <= p.window_high; x++) begin
       int id = clean.identified(x, g);
       if (id < 0) unknown_windows++;
@@ -1645,9 +1649,24 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
     s.clean = "";
     foreach (clean_ids[i]) s.clean = {s.clean, i == 0 ? "" : ",", $sformatf("%0d", clean_ids[i])};
     if (s.clean == "") s.clean = "none";
-    s.defined  = clean_ids.size() == 1;
+    s.defined = clean_ids.size() == 1;
     s.multiple = clean_ids.size() > 1;
-    if (clean_ids.size() != 0) p.right = clean_ids[0];
+    s.near_change = tracker.set_change_near(nearest, s.sets);
+    s.right_set = tracker.set_of(nearest);
+    for (int i = 0; i < s.sets.len(); i++) if (s.sets[i] == "?") unknown_sets++;
+
+    while (identified[g].size() != 0 && identified[g][0] < p.window_low) begin
+      void'(identified[g].pop_front());
+      stray_ids++;
+    end
+    while (identified[g].size() != 0 && identified[g][0] <= p.window_high) begin
+      ids.push_back(identified[g].pop_front());
+    end
+    count = ids.size();
+    s.time_good = count == 1 && ids[0] == nearest;
+    s.clean_good = s.defined && count == 1 && ids[0] == clean_ids[0];
+    p.good = s.near_change ? s.clean_good : s.time_good;
+    if (s.near_change && clean_ids.size() != 0) p.right = clean_ids[0];
 
     // the reference model on the noisy input, which the block must match bit for bit
     begin
@@ -1660,31 +1679,15 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
           if (x == p.right) model_hit = 1;
         end
       end
-      s.model_good = s.defined && model_count == 1 && model_hit;
+      s.model_good = (s.defined || !s.near_change) && model_count == 1 && model_hit;
     end
 
     p.assigned = "";
-    while (identified[g].size() != 0 && identified[g][0] < p.window_low) begin
-      void'(identified[g].pop_front());
-      stray_ids++;
-    end
-    while (identified[g].size() != 0 && identified[g][0] <= p.window_high) begin
-      longint x = identified[g].pop_front();
-      count++;
-      if (x == p.right) hit = 1;
-      if (x == s.time_right) time_hit = 1;
-      p.assigned = {
-        p.assigned,
-        p.assigned == "" ? "" : ",",
-        x >= p.right ? "+" : "",
-        $sformatf("%0d", x - p.right)
-      };
+    foreach (ids[i]) begin
+      string offset = $sformatf("%s%0d", ids[i] >= p.right ? "+" : "", ids[i] - p.right);
+      p.assigned = {p.assigned, i == 0 ? "" : ",", offset};
     end
     if (p.assigned == "") p.assigned = "none";
-    p.good = s.defined && count == 1 && hit;
-    s.time_good = count == 1 && time_hit;
-    s.near_change = tracker.set_change_near(p.right, s.sets);
-    s.right_set = tracker.set_of(p.right);
     scored.push_back(p);
     info.push_back(s);
   endfunction
@@ -1731,22 +1734,28 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
     report();
   endtask
 
-  function string share(int population, int what, int value);
+  // Share of the pulses of a bin that one measure scores right. Bins: every pulse, next to a set
+  // change or away from them, by the set of the nearest crossing, or away from set changes in one
+  // set. Measures: the scoring of the test, against the nearest crossing alone, against the
+  // noise-free model alone, and the reference model on the noisy input.
+  function string share(int population, string bin, int value, string measure = "scored");
     int total = 0;
     int good = 0;
     foreach (scored[i]) begin
       bit in_bin;
       if (scored[i].population != population) continue;
-      case (what)
-        0: in_bin = info[i].near_change == value;
-        1: in_bin = info[i].right_set == value;
+      case (bin)
+        "near": in_bin = info[i].near_change == value;
+        "set": in_bin = info[i].right_set == value;
+        "set away": in_bin = info[i].right_set == value && !info[i].near_change;
         default: in_bin = 1;
       endcase
       if (!in_bin) continue;
       total++;
-      case (what)
-        2: good += int'(info[i].time_good);
-        3: good += int'(info[i].model_good);
+      case (measure)
+        "nearest": good += int'(info[i].time_good);
+        "noise-free": good += int'(info[i].clean_good);
+        "model": good += int'(info[i].model_good);
         default: good += int'(scored[i].good);
       endcase
     end
@@ -1768,9 +1777,11 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
     foreach (scored[i]) begin
       total[scored[i].population]++;
       good[scored[i].population] += int'(scored[i].good);
-      undefined[scored[i].population] += int'(!info[i].defined && !info[i].multiple);
-      multiple[scored[i].population] += int'(info[i].multiple);
-      if (info[i].right_set >= 0) by_set[info[i].right_set]++;
+      if (info[i].near_change) begin
+        undefined[scored[i].population] += int'(!info[i].defined && !info[i].multiple);
+        multiple[scored[i].population] += int'(info[i].multiple);
+      end
+      if (info[i].right_set >= 0 && !info[i].near_change) by_set[info[i].right_set]++;
       near_total += int'(info[i].near_change);
     end
     $display(
@@ -1778,23 +1789,29 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
         name, scored.size(), spacing, channels, knobs.pedestal, NOISE_SIGMA, saturation,
         frames_decoded, stray_ids, clean.writes);
     $display(
-        "%s: right crossings in set 0, 1, 2, 3: %0d, %0d, %0d, %0d; %0d pulses next to a set change",
+        "%s: pulses away from set changes in set 0, 1, 2, 3: %0d, %0d, %0d, %0d; %0d pulses next to a set change",
         name, by_set[0], by_set[1], by_set[2], by_set[3], near_total);
     for (int population = 0; population < 2; population++) begin
       string rate = percent(good[population], total[population]);
       $display("%s: %s: %s (%0d of %0d)", name, population_name[population], rate,
                good[population], total[population]);
       print_bins(population);
-      $display("  next to a set change: %s", share(population, 0, 1));
-      $display("  away from set changes: %s", share(population, 0, 0));
+      $display("  away from set changes, against the crossing nearest the maximum: %s", share(
+               population, "near", 0));
+      $display("  next to a set change, against the noise-free model: %s", share(population,
+                                                                                 "near", 1));
       for (int k = 0; k < 4; k++)
-      $display("  right crossing in set %0d: %s", k, share(population, 1, k));
-      $display("  against the crossing nearest the pulse maximum (printed only): %s", share(
-               population, 2, 0));
+      $display("  away from set changes in set %0d: %s", k, share(population, "set away", k));
+      for (int k = 0; k < 4; k++)
+      $display("  nearest crossing in set %0d: %s", k, share(population, "set", k));
+      $display("  every pulse against the crossing nearest the maximum (printed only): %s", share(
+               population, "all", 0, "nearest"));
+      $display("  every pulse against the noise-free model (printed only): %s", share(
+               population, "all", 0, "noise-free"));
       $display("  the reference model on the same noisy input (printed only): %s", share(
-               population, 3, 0));
+               population, "all", 0, "model"));
       $display(
-          "  pulses whose noise-free window holds no identification: %0d, more than one: %0d (misses, the first one is the expected crossing)",
+          "  pulses next to a set change whose noise-free window holds no identification: %0d, more than one: %0d (misses, the first one is the expected crossing)",
           undefined[population], multiple[population]);
     end
     for (int population = 0; population < 2; population++) begin
@@ -1803,7 +1820,7 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
       string shown = misses > limit ? $sformatf(", the first %0d listed", limit) : "";
       if (misses == 0) continue;
       $display(
-          "misses of %s: %0d%s (amplitude, phase of the maximum from the nearest sampling instant in ns, expected crossing seq from the noise-free model, assigned crossings relative to it, sets of the crossings from two before to two after it)",
+          "misses of %s: %0d%s (amplitude, phase of the maximum from the nearest sampling instant in ns, expected crossing seq, assigned crossings relative to it, sets of the crossings from two before to two after the nearest one)",
           population_name[population], misses, shown);
       foreach (scored[i]) begin
         eb_target_pulse p = scored[i];
@@ -1812,19 +1829,22 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
         $display(
             "  miss channel %0d: amplitude %0d (%0.2f %s), phase %0.2f ns, expected %0d (noise-free %s, nearest %0d), assigned %s, sets %s%s",
             p.channel, p.amplitude, amplitude_unit(p.amplitude), unit,
-            real'(p.phase_steps) / env.fe.steps_per_ns, p.right, info[i].clean, info[i].time_right,
+            real'(p.phase_steps) / env.fe.steps_per_ns, p.right, info[i].clean, info[i].nearest,
             p.assigned, info[i].sets, info[i].near_change ? ", next to a set change" : "");
       end
     end
     efficiency = total[0] == 0 ? 0.0 : real'(good[0]) / real'(total[0]);
     target_line(id, $sformatf(
-                "%s of %0d pulses with four sets (next to a set change %s)",
+                "%s of %0d pulses with four sets (away from set changes %s, next to one %s)",
                 percent(
                     good[0], total[0]
                 ),
                 total[0],
                 share(
-                    0, 0, 1
+                    0, "near", 0
+                ),
+                share(
+                    0, "near", 1
                 )
                 ), saturated ? ">= 99 %" : ">= 99.5 %", efficiency >= target);
     check_capture();
@@ -1833,6 +1853,8 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
       failure = $sformatf(
           "%0d crossings of pulse windows had no result in the noise-free model", unknown_windows
       );
+    else if (unknown_sets != 0)
+      failure = $sformatf("%0d crossings around pulses had no known set", unknown_sets);
     else if (tracker.verdict() != "") failure = tracker.verdict();
     else if (eb_model_stat(clean.model, STAT_WRITES) != env.sb.stat(STAT_WRITES))
       failure = $sformatf(
@@ -1859,7 +1881,7 @@ class eb_test_efficiency_sets extends eb_test_efficiency;
       );
     else if (by_set[0] == 0 || by_set[1] == 0 || by_set[2] == 0 || by_set[3] == 0 || near_total == 0)
       failure = $sformatf(
-          "right crossings by set %0d %0d %0d %0d and %0d next to a set change: not every set in use",
+          "pulses away from set changes by set %0d %0d %0d %0d and %0d next to one: not every set in use",
           by_set[0],
           by_set[1],
           by_set[2],
