@@ -226,3 +226,102 @@ sign-extended, and its ``--unsigned-thresholds`` option reads them
 zero-extended. With the chosen settings both give the same figures.
 
 The study was not run against the C reference model or the RTL.
+
+Coefficient sets 1 to 3
+-----------------------
+
+The efficiency tests with four coefficient sets (see the verification plan,
+Efficiency) give sets 1 to 3 a matched filter, a three-tap filter and a bipolar
+filter. A pulse away from a set change is scored against the crossing nearest
+its maximum, so each of these sets needs its boundary between two crossings
+where the definition puts it, as set 0 does. We tune them with
+``dv/scripts/sets_study.py``, which uses the same boundary terms and the same
+chain as ``bcid_study.py``. The drop of 8, the thresholds and the other
+settings are those of the settings file, because they are one per channel.
+
+Each set keeps the taps that give it its character, and the free ones are
+chosen as for set 0:
+
+* The matched filter takes its taps from the pulse at whole crossings around
+  one instant (``a4`` is 0 because the pulse has not started there). Matched to
+  the peak itself, its boundary sits 2.56 ns off (see Filter). We move the
+  instant until the boundary is in place, which happens 1.78 ns before the
+  peak, and scale the taps to the gain of set 0.
+* The three-tap filter keeps ``a0 = a4 = 0`` and ``a2 = 511``. The boundary
+  condition fixes ``a3`` for every ``a1``, and we take the ``a1`` with the
+  least spread.
+* The bipolar filter keeps ``a0 = -100`` and ``a2 = 511``, and ``a4`` must be
+  negative. The boundary again fixes ``a3``, and we scan ``a1`` and ``a4``
+  for the least spread.
+
+One more condition applies to every set. Its noise-free response to the
+falling pulse, from the maximum to 220 ns after it, must stay at least half of
+set 0's. A bipolar filter with large outer taps fails this: its response drops
+to zero in the tail of a pulse, and where the train then changes to a set that
+still sees the tail, the peak finder starts a second pulse there. This is
+what limits ``a4`` of the bipolar filter. Each result is then rounded and
+searched over every integer set within 4 counts of the free taps, smallest
+boundary offset first and then least spread, as for set 0.
+
+Command, from the repository root (about 50 s):
+
+.. code-block:: sh
+
+   make sets-study
+
+The script prints each set with its figures when it is used on every crossing
+alone, and then the four sets across the trains of the tests, scored as the
+tests score them. It uses seed 1 and 200,000 pulses per figure and exits
+nonzero if a figure misses its target. In the table, the gain is the largest
+noise-free response per unit amplitude and the tail is the lowest and highest
+share of set 0's response after the maximum.
+
+.. list-table:: Sets of the efficiency tests, each alone on every crossing
+   :header-rows: 1
+
+   * - Set
+     - ``a0`` to ``a4``
+     - Boundary offset
+     - Gain
+     - Tail
+     - PF-03
+     - PF-04
+   * - 0, tuned filter
+     - 163, 376, 508, 185, -56
+     - 0.0 ps
+     - 951
+     - 1
+     - 99.916 %
+     - 99.445 %
+   * - 1, matched filter
+     - 206, 378, 476, 200, 0
+     - 0.0 ps
+     - 946
+     - 0.99 to 1.62
+     - 99.914 %
+     - 99.445 %
+   * - 2, three-tap filter
+     - 0, 335, 511, 112, 0
+     - 2.8 ps
+     - 820
+     - 0.85 to 1.28
+     - 99.899 %
+     - 99.445 %
+   * - 3, bipolar filter
+     - -100, 322, 511, 75, -57
+     - 0.5 ps
+     - 750
+     - 0.50 to 0.79
+     - 99.895 %
+     - 99.445 %
+
+Sets 2 and 3 have less gain than set 0, because ``a2`` is already at the
+largest coefficient and the boundary asks for a small ``a3``. A 10-sigma pulse
+still reaches about 59 counts with set 3 at the best phase, well above the
+peak threshold of 30.
+
+With the four sets across the trains, PF-03 is 99.898 % (99.891 % away from set
+changes, 99.906 % next to one) and PF-04 99.718 % (99.457 % and 99.977 %).
+These figures are the study's. The figures that count are those of
+``efficiency_sets_unsat`` and ``efficiency_sets_sat`` on the RTL, in the
+verification results (Coefficient sets).

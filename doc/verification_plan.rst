@@ -1118,9 +1118,11 @@ Efficiency
   filled crossings and gaps of 6, and limits 5, 11 and 17, so that every train
   uses all four sets. Set 0 is the tuned filter of ``bcid_settings.rst`` and
   sets 1 to 3 are a matched filter, a three-tap filter and a filter with
-  negative outer taps. The right crossing is the one
-  nearest the pulse maximum, except next to a set change, where it comes from
-  the noise-free model (see Right crossing). The figures are held to the same
+  negative outer taps. Each is tuned like set 0, so that its boundary between
+  two crossings lies where the definition puts it (see Identification
+  settings, Coefficient sets 1 to 3). The right crossing is the one nearest
+  the pulse maximum, except next to a set change, where it comes from the
+  noise-free model (see Right crossing). The figures are held to the same
   limits and printed overall, per amplitude bin, away from set changes and next
   to them, and away from set changes per set. Every pulse scored against the
   crossing nearest its maximum alone, and against the noise-free model alone,

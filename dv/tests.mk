@@ -71,6 +71,12 @@ $(call sim_test, top_smoke_small, top_smoke_small)
 .PHONY: bcid-study
 bcid-study:
 	$(PYTHON) dv/scripts/bcid_study.py
+
+# Sets 1 to 3 of the efficiency tests with four coefficient sets
+.PHONY: sets-study
+sets-study:
+	$(PYTHON) dv/scripts/sets_study.py
+
 $(call unit_test, readout, eb_readout_tb, dv/unit/readout/eb_readout_tb.f)
 $(call sim_build, readout_q4, eb_readout_tb, dv/unit/readout/eb_readout_tb.f, -GQUEUE_DEPTH=4)
 $(call sim_test, readout_q4, readout_q4)

@@ -151,10 +151,13 @@ def window_any(flags, reach):
     return result
 
 
-def identify(raw, settings, mask=None, signed_thresholds=True):
+def identify(raw, settings, mask=None, signed_thresholds=True, taps=None):
     """Run one channel's identification chain over each row of raw samples.
 
     Histories before the first crossing of a row count as zero, like after reset.
+    taps, if given, holds the coefficients of every output from y[-3] to
+    y[crossings+2] of every row, shaped (rows, crossings + 6, TAPS), in place
+    of a0 to a4 of the settings.
     """
     rows, crossings = raw.shape
     if mask is None:
@@ -170,6 +173,8 @@ def identify(raw, settings, mask=None, signed_thresholds=True):
     width = crossings + 6
     total = np.zeros((rows, width), dtype=np.int64)
     for tap, coefficient in enumerate(coefficients):
+        if taps is not None:
+            coefficient = taps[:, :, tap]
         total += coefficient * padded[:, 4 - tap : 4 - tap + width]
     y_wide = np.clip(total >> settings["drop"], 0, Y_MAX)
     y = y_wide[:, 3:-3]

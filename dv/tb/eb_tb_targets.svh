@@ -1517,12 +1517,12 @@ class eb_set_score;
 endclass
 
 class eb_test_efficiency_sets extends eb_test_efficiency;
-  // set 0 comes from the settings file, the others have its energy scale at the same drop
+  // set 0 comes from the settings file, sets 1 to 3 from dv/scripts/sets_study.py
   int set_coefficients[4][5] = '{
       '{163, 376, 508, 185, -56},
-      '{199, 362, 479, 235, 0},
-      '{0, 380, 511, 310, 0},
-      '{-100, 420, 511, 333, -160}
+      '{206, 378, 476, 200, 0},
+      '{0, 335, 511, 112, 0},
+      '{-100, 322, 511, 75, -57}
   };
   int limits[3] = '{5, 11, 17};
   int train_length = 26;
