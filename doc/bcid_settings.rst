@@ -323,5 +323,5 @@ peak threshold of 30.
 With the four sets across the trains, PF-03 is 99.898 % (99.891 % away from set
 changes, 99.906 % next to one) and PF-04 99.718 % (99.457 % and 99.977 %).
 These figures are the study's. The figures that count are those of
-``efficiency_sets_unsat`` and ``efficiency_sets_sat`` on the RTL, in the
-verification results (Coefficient sets).
+``efficiency_sets_unsat`` and ``efficiency_sets_sat`` on the RTL (see Measured
+results, Coefficient sets).

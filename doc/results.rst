@@ -90,13 +90,15 @@ between the runs.
    * - PF-03 efficiency, four coefficient sets
      - at least 99.5 % of unsaturated pulses in the right crossing, with four
        sets in use across bunch trains
-     - 99.917 % of 60,000 pulses (small), 99.925 % (large)
+     - 99.930 % of 60,000 pulses (small), 99.922 % (large), measured as given
+       under Coefficient sets
      - small, large
      - ``efficiency_sets_unsat_small``, ``efficiency_sets_unsat_large``
    * - PF-04 efficiency, four coefficient sets
      - at least 99 % of pulses from 1.5 to 50 times saturation in the right
        crossing, with four sets in use
-     - 99.745 % of 20,000 pulses (small), 99.770 % (large)
+     - 99.700 % of 20,000 pulses (small), 99.680 % (large), measured as given
+       under Coefficient sets
      - small, large
      - ``efficiency_sets_sat_small``, ``efficiency_sets_sat_large``
    * - PF-01 latency, oversampled mode
@@ -416,14 +418,22 @@ Coefficient sets
 with four distinct coefficient sets in use across bunch trains: orbits of 64
 crossings, trains of 26 filled crossings with gaps of 6, and limits 5, 11 and
 17, so that every set is the set of many crossings. Set 0 is the tuned filter
-of ``bcid_settings.rst`` (163, 376, 508, 185, -56) and sets 1 to 3 are a
-matched filter (199, 362, 479, 235, 0), a three-tap filter (0, 380, 511, 310,
-0) and a bipolar filter (-100, 420, 511, 333, -160), all of about the same gain
-at the shared drop of 8. The right crossing of a pulse is the one that a
-noise-free copy of the reference model identifies with the sets actually
-assigned to its crossings (R21). Pulses whose decision window holds a change of
-set are also counted as a bin of their own. The figures come from the
-``.ci/run`` of the summary (seed 1).
+of ``bcid_settings.rst`` (163, 376, 508, 185, -56). Sets 1 to 3 are a matched
+filter (206, 378, 476, 200, 0), a three-tap filter (0, 335, 511, 112, 0) and a
+bipolar filter (-100, 322, 511, 75, -57), each tuned like set 0 so that its
+boundary between two crossings lies where the definition of the right crossing
+puts it (see Identification settings, Coefficient sets 1 to 3). A pulse is
+scored against the crossing nearest its maximum, unless the crossings from two
+before to two after that one do not all use one set. Such a pulse is next to a
+set change and is scored against the noise-free copy of the reference model
+(R21, and the verification plan, Right crossing).
+
+The figures come from runs of commit ce68bc5 with seed 1, one test at a time,
+for example
+
+.. code-block:: sh
+
+   make BUILD=build JOBS=3 build/test/efficiency_sets_unsat_small/result
 
 .. list-table::
    :header-rows: 1
@@ -431,39 +441,58 @@ set are also counted as a bin of their own. The figures come from the
    * - Target
      - Build
      - All pulses
+     - Away from set changes
      - Next to a set change
      - Test
    * - PF-03, uniform from 10 sigma to saturation, random phase
      - small
-     - 99.917 % (59,950 of 60,000)
-     - 99.902 % (32,782 of 32,814)
+     - 99.930 % (59,958 of 60,000)
+     - 99.924 % (27,514 of 27,535)
+     - 99.935 % (32,444 of 32,465)
      - ``efficiency_sets_unsat_small``
    * - PF-03, as above
      - large
-     - 99.925 % (59,955 of 60,000)
-     - 99.919 % (29,651 of 29,675)
+     - 99.922 % (59,953 of 60,000)
+     - 99.937 % (30,008 of 30,027)
+     - 99.907 % (29,945 of 29,973)
      - ``efficiency_sets_unsat_large``
    * - PF-04, 1.5 to 50 times saturation, tuned phase with ±5 ns jitter
      - small
-     - 99.745 % (19,949 of 20,000)
-     - 99.611 % (9,974 of 10,013)
+     - 99.700 % (19,940 of 20,000)
+     - 99.400 % (9,937 of 9,997)
+     - 100.000 % (10,003 of 10,003)
      - ``efficiency_sets_sat_small``
    * - PF-04, as above
      - large
-     - 99.770 % (19,954 of 20,000)
-     - 99.689 % (9,943 of 9,974)
+     - 99.680 % (19,936 of 20,000)
+     - 99.362 % (9,968 of 10,032)
+     - 100.000 % (9,968 of 9,968)
      - ``efficiency_sets_sat_large``
 
-Both targets are met on both builds. The tests also print figures that are not
-held against a target. For the log-uniform spectrum of PF-03 they are 98.550 %
-on both builds, and for PF-04 at random phase 99.620 % (small) and 99.480 %
-(large). Against the crossing nearest the pulse maximum, which is the wrong
-reference for an asymmetric pulse, PF-03 gives 88.067 % and 87.197 % and PF-04
-at the tuned phase 99.235 % and 99.115 %. Note that the noise-free reference
-cannot see a systematic shift that the filter itself makes, so for PF-04 the
-figure against the pulse maximum is the one that would show it. Most PF-04
-misses are a second identification about ten crossings after a large saturated
-pulse, where the tail meets a change to a set of another sum of coefficients.
+Both targets are met on both builds, by all pulses and by each group alone.
+Away from set changes, PF-03 in sets 0 to 3 is 99.939 %, 99.921 %, 99.734 % and
+99.927 % on the small build (18,036, 2,525, 1,501 and 5,473 pulses) and
+99.942 %, 100.000 %, 99.863 % and 99.948 % on the large one (20,541, 1,978,
+3,641 and 3,867 pulses). The pulses of a channel come every 16 crossings, a
+quarter of the orbit, so each channel meets the same four train positions
+throughout, and the sets do not get equal shares.
+
+The tests also print figures that are not held against a target. For the
+log-uniform spectrum of PF-03 they are 98.385 % (small) and 98.300 % (large), and
+for PF-04 at random phase 90.840 % and 90.600 %. Every pulse scored against
+the crossing nearest its maximum alone gives 96.630 % and 97.287 % for PF-03
+and 99.465 % and 99.325 % for PF-04. The gap to the figures above lies in the
+pulses next to a set change, where the peak test compares outputs of two
+filters. Scored against the noise-free model alone, every pulse gives 99.925 %
+for PF-03 and 99.995 % for PF-04, on both builds.
+
+Most misses of PF-03 are pulses within 3.5 ns of a crossing boundary placed in
+the neighbouring crossing (37 of 42 on the small build, 32 of 47 on the large).
+Two on the small build and six on the large are a second identification seven
+to nine crossings after a large pulse, at the first crossing of set 0 after set
+3, where the tail meets a filter of more gain. All but one of the PF-04 misses
+(59 of 60 and 63 of 64) are pulses below 2 times saturation placed one crossing
+late, as in ``efficiency_sat``.
 
 The directed tests of the feature (``sets_random``, ``sets_limits_commit``,
 ``sets_pattern_commit``, ``sets_reset_train``, ``sets_realign_train``,

@@ -153,8 +153,8 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Efficiency, unsaturated | at least 99.5 % | 99.967 % (small), 99.963 % (large) | `make test` (`efficiency_unsat_*`) |
 | Efficiency, unsaturated, train baseline | at least 99.5 % | with the learned correction 99.908 % (small), 99.925 % (large); without it 89.108 % and 88.488 % | `make test` (`efficiency_bunch_*`) |
 | Efficiency, saturated | at least 99 % | 99.405 % (small), 99.495 % (large) | `make test` (`efficiency_sat_*`) |
-| Efficiency, unsaturated, four coefficient sets across trains | at least 99.5 % | 99.917 % (small), 99.925 % (large) | `make test` (`efficiency_sets_unsat_*`) |
-| Efficiency, saturated, four coefficient sets across trains | at least 99 % | 99.745 % (small), 99.770 % (large) | `make test` (`efficiency_sets_sat_*`) |
+| Efficiency, unsaturated, four coefficient sets across trains | at least 99.5 % | 99.930 % (small), 99.922 % (large); against the crossing nearest the pulse maximum away from set changes 99.924 % and 99.937 % | `make test` (`efficiency_sets_unsat_*`) |
+| Efficiency, saturated, four coefficient sets across trains | at least 99 % | 99.700 % (small), 99.680 % (large); against the crossing nearest the pulse maximum away from set changes 99.400 % and 99.362 % | `make test` (`efficiency_sets_sat_*`) |
 | Efficiency, unsaturated, oversampled mode (primary channels) | at least 99.5 % | 99.932 % (small), 99.938 % (large) | `make test` (`efficiency_os_unsat_*`) |
 | Efficiency, saturated, oversampled mode (primary channels) | at least 99 % | 99.395 % (small), 99.345 % (large) | `make test` (`efficiency_os_sat_*`) |
 | Latency, oversampled mode | as above | at most 115 cycles (primaries 95 to 112, partner time words 98 to 115), every ET and time word in the frame of its own crossing, header at T0(n)+105 in both modes | `make test` (`latency_os_small`, `latency_os_large`) |
