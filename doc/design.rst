@@ -192,6 +192,12 @@ wires, and every unit keeps its own active copy. Shadow writes are held off whil
 a commit passes through the pipeline, so a shadow never changes while a unit
 may still load it.
 
+``eb_timing`` decides the set, the input mode and the test pulse of a crossing
+in the cycle before its phase 0, so it loads the set map, the input mode and
+the test-pulse settings in the cycle that decides the commit, and the decisions
+of that cycle take the shadow values. Its readout settings and orbit length
+load with phase 0 like any other global setting.
+
 Chip-level connections
 ----------------------
 

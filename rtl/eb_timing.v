@@ -359,7 +359,7 @@ module eb_timing (
       .crossing_start (crossing_start),
       .to_zero        (to_zero),
       .crossing       (crossing_reg),
-      .load           (load_globals),
+      .commit         (commit_now),
       .tp_crossing    (tp_crossing),
       .tp_delay       (tp_delay),
       .tp_count       (tp_count),
