@@ -176,9 +176,11 @@ Test cases
        pulses, veto windows, saturation after reset
      - FN-ID-01, FN-ID-02, FN-ID-03, FN-CA-01, IV-01
    * - ``timing``
-     - BCR rules, accepts and ECR, test pulses, commit and hold-off, bunch
-       pattern, train positions, sets and the settled flag over random
-       patterns, set maps, commits, realignments and resets
+     - BCR rules, accepts and ECR, test pulses, test-pulse settings
+       committed while a sequence is armed or requested in the commit cycle,
+       also at a first BCR, commit and hold-off, bunch pattern, train
+       positions, sets and the settled flag over random patterns, set maps,
+       commits, realignments and resets
      - FN-TM-01 to FN-TM-04, FN-RG-02, FN-CS-01 to FN-CS-03
    * - ``align``
      - lock, skew sweep 0 to 14 with the collision assertion, coarse delay,

@@ -968,6 +968,79 @@ module eb_timing_tb;
     check(expected_q.size() == 0, "ECR with internal accept delivered");
     tp_orbits.delete();
 
+    // Test-pulse settings committed while the sequencer is armed hold for
+    // requests and pulses from the commit crossing B on. The decision for B
+    // is taken in the cycle before T0(B), where the commit is decided.
+    tp_crossing = 12'd0;
+    tp_delay = 8'd20;
+    tp_count = 16'd1;
+    tp_spacing = 16'd0;
+    wait_state(20, 0);
+    commit_and_wait();
+
+    // armed for crossing 0, crossing 4 committed: the pulse moves to B + 4
+    wait_state(20, 0);
+    tp_command = 1;
+    cycles(1);
+    tp_command = 0;
+    tp_crossing = 12'd4;
+    tp_x = 4;
+    tp_delay_model = 20;
+    tp_orbits = '{m_orbit_count + 1};
+    commit_and_wait();
+    check(!tp_fire && !tag[`EB_TAG_TEST_PULSE],
+          "armed for crossing 0, crossing 4 committed at B: pulse at B");
+    wait_state(4, 0);
+    check(tp_fire && tag[`EB_TAG_TEST_PULSE],
+          "armed for crossing 0, crossing 4 committed at B: no pulse at B + 4");
+    wait_state(0, 1);
+    check(expected_q.size() == 0, "accept of the pulse at B + 4 delivered");
+
+    // armed for crossing 4, crossing 0 with delay 0 committed: the pulse and
+    // its accept fall in T0(B)
+    wait_state(20, 0);
+    tp_command = 1;
+    cycles(1);
+    tp_command = 0;
+    tp_crossing = 12'd0;
+    tp_delay = 8'd0;
+    tp_x = 0;
+    tp_delay_model = 0;
+    tp_orbits = '{m_orbit_count + 1};
+    commit_and_wait();
+    check(tp_fire && tag[`EB_TAG_TEST_PULSE],
+          "armed for crossing 4, crossing 0 committed at B: no pulse at B");
+    wait_state(4, 1);
+    check(!tp_fire && expected_q.size() == 0, "accept of the pulse at B delivered");
+
+    // A request in the cycle that decides the commit starts a sequence under
+    // the committed count, spacing and delay: two pulses one orbit apart,
+    // each with its accept 3 crossings later.
+    tp_delay   = 8'd20;
+    tp_spacing = 16'd5;
+    wait_state(20, 0);
+    commit_and_wait();
+    wait_state(20, 0);
+    tp_delay   = 8'd3;
+    tp_count   = 16'd2;
+    tp_spacing = 16'd1;
+    strobe(0, 0, 0, 0, 1);
+    tp_x = 0;
+    tp_delay_model = 3;
+    tp_orbits = '{m_orbit_count + 1, m_orbit_count + 2};
+    wait_state(31, 14);
+    strobe(0, 0, 0, 1, 0);
+    check(tag[`EB_TAG_COMMIT] && tp_fire, "request in the commit cycle: no pulse at B");
+    seen_q.delete();
+    capture = 1'b1;
+    wait_state(0, 0);
+    wait_state(0, 0);
+    wait_state(4, 0);
+    capture = 1'b0;
+    check(seen_q.size() == 2 && seen_q[0].tp && seen_q[1].tp && expected_q.size() == 0, $sformatf(
+          "request in the commit cycle: %0d accepts for 2 pulses", seen_q.size()));
+    tp_orbits.delete();
+
     // bunch pattern: full and partial writes, read-back, swap at the commit
     orbit_length = 12'd3563;
     wait_state(20, 0);
@@ -1125,6 +1198,56 @@ module eb_timing_tb;
       wait_crossings(100);
     end
 
+    // A first BCR that decides a commit, with a request in its own cycle.
+    // The pulse at B and the sequence take the committed delay 5, count 2
+    // and spacing 2 (the active ones are 0 after reset).
+    do_reset(2);
+    cycles(300);
+    orbit_length = 12'd31;
+    tp_crossing = 12'd0;
+    tp_delay = 8'd5;
+    tp_count = 16'd2;
+    tp_spacing = 16'd2;
+    strobe(0, 0, 0, 0, 1);
+    cycles(7);
+    tp_x = 0;
+    tp_delay_model = 5;
+    tp_orbits = '{m_orbit_count + 1, m_orbit_count + 3};
+    strobe(1, 0, 0, 1, 0);
+    check(tag[`EB_TAG_COMMIT] && tp_fire, "first BCR with a commit and a request: no pulse at B");
+    count = test_pulse_accepts;
+    repeat (4) wait_state(0, 0);
+    wait_state(6, 0);
+    check(
+        expected_q.size() == 0 && test_pulse_accepts - count == 2, $sformatf(
+        "first BCR with a commit and a request: %0d test-pulse accepts", test_pulse_accepts - count
+        ));
+
+    // A first BCR in T0(B) of a commit that the free-running count reached.
+    // Its request waits for the committed crossing 5 of the orbit the BCR
+    // starts. The BCR is also the third first BCR on the RAM's empty bit.
+    tp_x = -1;
+    do_reset(2);
+    cycles(300);
+    tp_crossing = 12'd5;
+    tp_delay = 8'd2;
+    tp_count = 16'd1;
+    tp_spacing = 16'd0;
+    commit_and_wait();
+    check(tag[`EB_TAG_COMMIT] && m_phase == 0 && m_crossing == 0 && !synchronized,
+          "commit on the free-running count");
+    tp_x = 5;
+    tp_delay_model = 2;
+    tp_orbits = '{m_orbit_count + 1};
+    strobe(1, 0, 0, 1, 0);
+    check(!tp_fire, "first BCR in T0(B) with a request: pulse at the crossing 0 it starts");
+    wait_state(5, 0);
+    check(tp_fire, "first BCR in T0(B) with a request: no pulse at crossing 5");
+    wait_state(8, 0);
+    check(expected_q.size() == 0, "accept of the pulse after the first BCR delivered");
+    tp_x = -1;
+    tp_orbits.delete();
+
     // Random patterns, set maps, commits, realignments and resets. Every
     // cycle is checked against the model above.
     reset_and_start(2);
@@ -1197,7 +1320,7 @@ module eb_timing_tb;
     check(settled_after[i] > 0, $sformatf("settled after disruption %0d", i));
     check(
         restart_limits > 0 && restart_pattern > 0 && quiet_pattern_commits > 0 &&
-          quiet_limits_commits > 0 && first_bcr_from_ram == 2,
+          quiet_limits_commits > 0 && first_bcr_from_ram == 3,
         "set map cases reached");
     $display("input mode set by %0d commits, cleared by %0d, %0d oversampled crossings", mode_sets,
              mode_clears, oversampled_crossings);
