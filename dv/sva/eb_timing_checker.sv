@@ -281,14 +281,19 @@ module eb_timing_accept_checker (
 endmodule
 
 module eb_timing_tp_checker (
-    input logic        clk,
-    input logic        unit_rst_n,
-    input logic        ports_open,
-    input logic        fire,
-    input logic        tp_fire,
-    input logic        armed,
-    input logic [15:0] remaining_now,
-    input logic        to_zero
+    input logic                      clk,
+    input logic                      unit_rst_n,
+    input logic                      ports_open,
+    input logic                      fire,
+    input logic                      tp_fire,
+    input logic                      armed,
+    input logic [              15:0] remaining_now,
+    input logic                      to_zero,
+    input logic                      commit,
+    input logic [`EB_CROSSING_W-1:0] crossing,
+    input logic [`EB_CROSSING_W-1:0] tp_crossing,
+    input logic [               7:0] tp_delay,
+    input logic                      internal_accept
 );
 
   // checks start once the reset has reached the unit
@@ -316,6 +321,33 @@ module eb_timing_tp_checker (
   a_fire_spacing :
   assert property (@(posedge clk) fire |=> !fire until to_zero)
   else $error("eb_timing: two test pulses inside one orbit");
+
+  // Settings committed last. The commit crossing B and every later one take
+  // them, and the pulse of B is decided in the cycle of the commit.
+  logic [`EB_CROSSING_W-1:0] target_committed_reg;
+  logic [               7:0] delay_committed_reg;
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      target_committed_reg <= '0;
+      delay_committed_reg  <= '0;
+    end else if (commit) begin
+      target_committed_reg <= tp_crossing;
+      delay_committed_reg  <= tp_delay;
+    end
+  end
+
+  wire [`EB_CROSSING_W-1:0] target = commit ? tp_crossing : target_committed_reg;
+  wire [7:0] delay = commit ? tp_delay : delay_committed_reg;
+  wire [`EB_CROSSING_W-1:0] coming = to_zero ? '0 : crossing + 1'b1;
+
+  a_fire_target :
+  assert property (@(posedge clk) fire |-> coming == target)
+  else $error("eb_timing: test pulse at crossing %0d, setting in force %0d", coming, target);
+
+  a_fire_zero_delay :
+  assert property (@(posedge clk) fire && delay == 0 |=> internal_accept)
+  else $error("eb_timing: no accept with the pulse under delay 0");
 
 endmodule
 
@@ -346,14 +378,19 @@ bind eb_timing_accept eb_timing_accept_checker u_accept_checker (
 );
 
 bind eb_timing_tp eb_timing_tp_checker u_tp_checker (
-    .clk          (clk),
-    .unit_rst_n   (rst_n),
-    .ports_open   (`EB_SVA_PORTS_OPEN),
-    .fire         (fire),
-    .tp_fire      (tp_fire),
-    .armed        (armed),
-    .remaining_now(remaining_now),
-    .to_zero      (to_zero)
+    .clk            (clk),
+    .unit_rst_n     (rst_n),
+    .ports_open     (`EB_SVA_PORTS_OPEN),
+    .fire           (fire),
+    .tp_fire        (tp_fire),
+    .armed          (armed),
+    .remaining_now  (remaining_now),
+    .to_zero        (to_zero),
+    .commit         (commit),
+    .crossing       (crossing),
+    .tp_crossing    (tp_crossing),
+    .tp_delay       (tp_delay),
+    .internal_accept(internal_accept)
 );
 
 bind eb_timing eb_timing_set_checker u_set_checker (
