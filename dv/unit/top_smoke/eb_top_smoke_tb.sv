@@ -1,6 +1,11 @@
 // Smoke test of eb_top: reset, lane lock, one pulsed channel through the frames, one event
 `include "eb_defs.vh"
 
+// The gate-level run puts a wrapper of the netlist in place of the RTL top.
+`ifndef EB_TOP_MODULE
+`define EB_TOP_MODULE eb_top
+`endif
+
 module eb_top_smoke_tb #(
     parameter int NUM_SLICES = 16
 );
@@ -75,8 +80,20 @@ module eb_top_smoke_tb #(
   wire s_axil_rvalid;
   logic s_axil_rready;
   wire irq;
+  wire [9:0] control_outputs = {
+    m_lane_sof,
+    m_axis_tvalid,
+    busy,
+    irq,
+    tp_fire,
+    s_axil_awready,
+    s_axil_wready,
+    s_axil_bvalid,
+    s_axil_arready,
+    s_axil_rvalid
+  };
 
-  eb_top #(
+  `EB_TOP_MODULE #(
       .NUM_SLICES(NUM_SLICES)
   ) u_top (
       .clk           (clk),
@@ -340,18 +357,23 @@ module eb_top_smoke_tb #(
 
   task automatic check_cycle();
     if (!rst_n || !reset_stage1 || !reset_stage2) begin
-      if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid ||
-          m_axis_tvalid)
+      if ({s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid,
+           m_axis_tvalid} !== '0)
         fail("transfer port open during reset");
     end
     if (!reset_stage3) begin
-      if (m_tower_data != '0 || m_jet_data != '0 || m_object_data != '0 || m_lane_sof)
+      if ({m_tower_data, m_jet_data, m_object_data, m_lane_sof} !== '0)
         fail("lanes not zero in reset");
-      if (!busy || irq || tp_fire) fail("busy low, irq or tp_fire in reset");
+      if ({busy, irq, tp_fire} !== 3'b100) fail("busy low, irq or tp_fire in reset");
       headers_after_reset = 0;
       frame_word = WORDS;
     end
     if (!rst_n || !reset_stage3) return;
+
+    // Every check below compares known values, so an unknown output fails here.
+    if ($isunknown(control_outputs)) fail("unknown control output");
+    if ($isunknown({m_tower_data, m_jet_data, m_object_data})) fail("unknown lane bits");
+    if (m_axis_tvalid && $isunknown({m_axis_tdata, m_axis_tlast})) fail("unknown stream beat");
 
     // lanes stay zero after reset until the first header
     if (headers_after_reset == 0 && !m_lane_sof &&
@@ -451,8 +473,8 @@ module eb_top_smoke_tb #(
       if (data_done) s_axil_wvalid = 1'b0;
       if (++wait_cycles > 1000) $fatal(1, "AXI4-Lite write to %h never accepted", address);
     end
-    do @(posedge clk); while (!s_axil_bvalid);
-    if (s_axil_bresp != `EB_RESP_OKAY)
+    do @(posedge clk); while (s_axil_bvalid !== 1'b1);
+    if (s_axil_bresp !== `EB_RESP_OKAY)
       fail($sformatf("write to %h answered %b", address, s_axil_bresp));
     @(negedge clk);
     s_axil_bready = 1'b0;
@@ -468,12 +490,13 @@ module eb_top_smoke_tb #(
     do begin
       @(posedge clk);
       if (++wait_cycles > 1000) $fatal(1, "AXI4-Lite read of %h never accepted", address);
-    end while (!s_axil_arready);
+    end while (s_axil_arready !== 1'b1);
     @(negedge clk);
     s_axil_arvalid = 1'b0;
-    while (!s_axil_rvalid) @(posedge clk);
+    while (s_axil_rvalid !== 1'b1) @(posedge clk);
     data = s_axil_rdata;
-    if (s_axil_rresp != `EB_RESP_OKAY)
+    if ($isunknown(data)) fail($sformatf("read of %h gave unknown bits %h", address, data));
+    if (s_axil_rresp !== `EB_RESP_OKAY)
       fail($sformatf("read of %h answered %b", address, s_axil_rresp));
     @(negedge clk);
     s_axil_rready = 1'b0;
@@ -551,7 +574,7 @@ module eb_top_smoke_tb #(
 
     // one accept once the pipeline memory is full
     wait_until(reset_end + L1A_CROSSING * PHASES + 7);
-    if (busy) fail("busy after 128 crossings");
+    if (busy !== 1'b0) fail("busy after 128 crossings");
     l1a_strobe   = 1'b1;
     l1a_crossing = 12'(((cycle - bcr_cycle - 1) / PHASES) % ORBIT);
     @(negedge clk);
