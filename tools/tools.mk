@@ -48,6 +48,11 @@ equivalence_command = tools/run_eqcheck.sh --top $(1) --params '$(2)' --files $(
 gate_sim_command = tools/run_gate_sim.sh --top $(1) --netlist $(2) --cells '$(CELL_MODELS)' \
   --models '$(MACRO_MODELS)' --dir $(3)
 
+# $(call gate_test_command,TOP,PARAMETERS,NETLIST,TESTBENCH,FILES,WRAPPER,DIR)
+gate_test_command = tools/run_gate_sim.sh --top $(1) --params '$(2)' --netlist $(3) \
+  --cells '$(CELL_MODELS)' --models '$(MACRO_MODELS)' --testbench $(4) --files '$(5)' \
+  --wrapper $(6) --dir $(7)
+
 # $(call pnr_command,NAME,TOP,NETLIST,DIR)
 pnr_command = tools/run_pnr.sh --name $(1) --top $(2) --netlist $(3) --config $(PNR_CONFIG) \
   --signoff $(PNR_SIGNOFF) --check $(PNR_CHECK) --dir $(4) --cores $(PNR_CORES) --laypnr $(LAYPNR)
