@@ -536,7 +536,10 @@ Test cases
      - the efficiency targets with four coefficient sets (see below)
      - PF-03, PF-04
    * - ``top_smoke`` (own testbench)
-     - reset values at every port, a few accesses, lock and one pulse and event
+     - reset values at every port, a few accesses, lock and one pulse and event,
+       and no unknown control output or lane bit after the reset, on the RTL
+       and on the synthesized netlist of the small build started from unknown
+       values
      - FN-RS-01, FN-FM-01
    * - ``crosscheck`` (script)
      - the model's filter against ``scipy.signal.lfilter`` and its CRC against

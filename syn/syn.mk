@@ -62,8 +62,17 @@ PNR_RUNS ?= eb_timing eb_tag_chain eb_align eb_ped eb_fir eb_bunch_ped eb_peak e
 
 # The reset run of the gates also takes the small build whole.
 GATE_RUNS := $(PNR_RUNS) $(if $(TOP_PRESENT),small)
+
+# The small build's netlist also runs the smoke test in place of the RTL top.
+# The bound checkers name RTL internals, so they stay out.
+GATE_TEST_RUNS := $(if $(TOP_PRESENT),small)
+GATE_TEST_BENCH := eb_top_smoke_tb
+GATE_TEST_WRAPPER := eb_gate_top
+GATE_TEST_FILES := +incdir+rtl +define+EB_TOP_MODULE=$(GATE_TEST_WRAPPER) \
+  dv/unit/top_smoke/eb_top_smoke_tb.sv
+
 PNR_CHECKS := $(foreach run,$(PNR_RUNS),$(run)/layout $(run)/equivalence) \
-  $(foreach run,$(GATE_RUNS),$(run)/gate)
+  $(foreach run,$(GATE_RUNS),$(run)/gate) $(foreach run,$(GATE_TEST_RUNS),$(run)/gate_top)
 
 .PHONY: synth synth-units synth-run synth-units-run pnr pnr-run
 
@@ -95,7 +104,7 @@ endif
 synth-units:
 	$(call synth_target,synth-units-run,$(SYNTH_UNIT_RUNS),_units)
 
-# layout, equivalence of the routed netlist, and reset run of the gates
+# layout, equivalence of the routed netlist, and the runs of the gates
 
 routed_netlist = $(BUILD)/pnr/$(1)/layout/flow/results/asap7/$(call run_top,$(1))/$(1)/6_final.v
 
@@ -113,6 +122,11 @@ $(BUILD)/pnr/%/gate/result: $(BUILD)/synth/%/result FORCE
 	@dv/scripts/run_check.sh --name gate.$* --dir $(@D) --timeout $(GATE_SIM_TIMEOUT) --pass-line \
 	  --needs $(BUILD)/synth/$*/netlist.v -- \
 	  $(call gate_sim_command,$(call run_top,$*),$(BUILD)/synth/$*/netlist.v,$(@D))
+
+$(BUILD)/pnr/%/gate_top/result: $(BUILD)/synth/%/result FORCE
+	@dv/scripts/run_check.sh --name gate_top.$* --dir $(@D) --timeout $(GATE_SIM_TIMEOUT) --pass-line \
+	  --needs $(BUILD)/synth/$*/netlist.v -- \
+	  $(call gate_test_command,$(call run_top,$*),$(call run_params,$*),$(BUILD)/synth/$*/netlist.v,$(GATE_TEST_BENCH),$(GATE_TEST_FILES),$(GATE_TEST_WRAPPER),$(@D))
 
 pnr-run: $(foreach check,$(PNR_CHECKS),$(BUILD)/pnr/$(check)/result)
 
