@@ -536,11 +536,12 @@ Test cases
      - the efficiency targets with four coefficient sets (see below)
      - PF-03, PF-04
    * - ``top_smoke`` (own testbench)
-     - reset values at every port, a few accesses, lock and one pulse and event,
-       and no unknown control output or lane bit after the reset, on the RTL
-       and on the synthesized netlist of the small build started from unknown
-       values
-     - FN-RS-01, FN-FM-01
+     - reset values at every port, a few accesses, lock, one pulsed channel
+       through the frames, and every beat of three events (two of them queued
+       together) against words worked out from the stimulus, with no unknown
+       control output or lane bit after the reset, on the RTL and on the
+       synthesized netlist of the small build started from unknown values
+     - FN-RS-01, FN-FM-01, FN-RO-01, FN-RO-02
    * - ``crosscheck`` (script)
      - the model's filter against ``scipy.signal.lfilter`` and its CRC against
        ``binascii.crc_hqx``

@@ -1,4 +1,4 @@
-// Smoke test of eb_top: reset, lane lock, one pulsed channel through the frames, one event
+// Smoke test of eb_top: reset, lane lock, one pulsed channel through the frames and events
 `include "eb_defs.vh"
 
 // The gate-level run puts a wrapper of the netlist in place of the RTL top.
@@ -38,11 +38,20 @@ module eb_top_smoke_tb #(
   localparam int RAISED_THRESHOLD = PULSE_RAW;
   localparam int RAISED_ORBIT = 5;
 
-  // a window of 5 with every channel, header, header and trailer
-  localparam int EVENT_BEATS = 3 + CHANNELS * 6 / 4;
+  // Every other channel carries a ramp of one code per crossing. It never
+  // peaks, so it gives no identification and leaves the frames as they were,
+  // while its sample and result words differ by channel and crossing.
+  localparam int RAMP_STEP = 8;
+
+  // readout defaults
+  localparam int WINDOW = 5;
+  localparam int PRE = 2;
+  localparam int LATENCY = 40;
+  localparam int ZS_THRESHOLD = 'h123;
 
   localparam int BCR_CYCLE = 300;
   localparam int L1A_CROSSING = 200;
+  localparam int QUIET_CROSSING = 260;
   localparam int RUN_CROSSINGS = 330;
 
   logic clk;
@@ -150,8 +159,18 @@ module eb_top_smoke_tb #(
     return (3 * lane + 1) % PHASES;
   endfunction
 
-  function automatic logic pulse_crossing(int orbit, int crossing);
-    return orbit >= PULSE_FIRST_ORBIT && crossing % 8 == 4;
+  // crossings are counted from crossing 0 of the first BCR
+  function automatic logic pulse_crossing(int crossing);
+    return crossing / ORBIT >= PULSE_FIRST_ORBIT && crossing % 8 == 4;
+  endfunction
+
+  function automatic logic [13:0] input_raw(int channel, int crossing);
+    if (channel == PULSE_CHANNEL) return pulse_crossing(crossing) ? 14'(PULSE_RAW) : 14'd0;
+    return 14'(RAMP_STEP * channel + crossing);
+  endfunction
+
+  function automatic int front_count();
+    return front_orbit * ORBIT + front_crossing;
   endfunction
 
   always_comb begin
@@ -159,12 +178,8 @@ module eb_top_smoke_tb #(
       logic [15:0] word;
       word = '0;
       if (front_running) begin
-        if (lane * PHASES + front_phase == PULSE_CHANNEL && pulse_crossing(
-                front_orbit, front_crossing
-            )) begin
-          word[13:0] = 14'(PULSE_RAW);
-        end
-        word[14] = (front_phase == 0 && front_crossing == 0);
+        word[13:0] = input_raw(lane * PHASES + front_phase, front_orbit * ORBIT + front_crossing);
+        word[14]   = (front_phase == 0 && front_crossing == 0);
       end
       word[15] = ^word[14:0];
       nominal_word[lane] = word;
@@ -226,8 +241,20 @@ module eb_top_smoke_tb #(
   int frame_cycle;
   logic [63:0] beats[$];
   int events;
-  logic [11:0] l1a_crossing;
+  int accepts_sent;
+  int pulse_events;
+  int quiet_events;
   logic [31:0] lfsr;
+
+  typedef struct {
+    int number;
+    logic [11:0] crossing;
+    int central_index;
+    int central;
+  } accept_t;
+  accept_t accepts[$];
+  logic [15:0] halfwords[$];
+  logic [63:0] expected_beats[$];
 
   task automatic fail(string what);
     errors++;
@@ -327,19 +354,90 @@ module eb_top_smoke_tb #(
     end
   endtask
 
+  // Default settings: pedestal 0, y[n] = raw[n], peak threshold 0, every
+  // range HIGH, calibration e = y, veto 2. The pulses are 8 crossings apart,
+  // so every peak is identified.
+  function automatic logic [15:0] sample_word(int channel, int crossing);
+    logic [13:0] raw;
+    logic above;
+    raw   = input_raw(channel, crossing);
+    above = raw >= ((channel == 0) ? 14'(ZS_THRESHOLD) : 14'd0);
+    return {above, 1'b0, raw};
+  endfunction
+
+  function automatic logic [15:0] result_word(int channel, int crossing);
+    int   y;
+    logic peak;
+    y = input_raw(channel, crossing);
+    peak = y > input_raw(channel, crossing - 1) && y >= input_raw(channel, crossing + 1);
+    return {4'b0000, peak, peak, 10'(y > 1023 ? 1023 : y)};
+  endfunction
+
+  function automatic logic window_has_pulse(int central);
+    for (int w = 0; w < WINDOW; w++) if (pulse_crossing(central - PRE + w)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // header, records of W sample words and the result word, trailer
+  task automatic build_event(accept_t accept);
+    int length;
+    halfwords.delete();
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      for (int w = 0; w < WINDOW; w++) begin
+        halfwords.push_back(sample_word(channel, accept.central - PRE + w));
+      end
+      halfwords.push_back(result_word(channel, accept.central));
+    end
+    while (halfwords.size() % 4 != 0) halfwords.push_back(16'h0000);
+
+    expected_beats.delete();
+    expected_beats.push_back({8'hEB, 8'h04, 8'd0, 24'(accept.number), 4'd0, accept.crossing});
+    expected_beats.push_back({
+                             8'(CHANNELS),
+                             3'(WINDOW),
+                             3'(PRE),
+                             2'b00,
+                             8'(LATENCY),
+                             8'd0,
+                             4'd0,
+                             12'(accept.central_index),
+                             16'd0
+                             });
+    for (int i = 0; i < halfwords.size(); i += 4)
+      expected_beats.push_back({halfwords[i], halfwords[i+1], halfwords[i+2], halfwords[i+3]});
+    length = expected_beats.size() + 1;
+    expected_beats.push_back({8'hE0, 8'd0, 24'(accept.number), 8'd0, 16'(length)});
+  endtask
+
   task automatic check_event();
-    logic [63:0] trailer;
+    accept_t accept;
+    int mismatches;
     events++;
-    trailer = beats[$];
-    if (beats.size() != EVENT_BEATS) fail($sformatf("event of %0d beats", beats.size()));
-    if (beats[0][63:48] != 16'hEB04) fail($sformatf("event header %h", beats[0]));
-    if (beats[0][39:16] != 24'd0 || beats[0][47:40] != 8'd0) fail("event number or ECR count");
-    if (beats[0][11:0] != l1a_crossing) fail($sformatf("event crossing %0d", beats[0][11:0]));
-    if (beats[1][63:56] != 8'(CHANNELS) || beats[1][55:53] != 3'd5 || beats[1][52:50] != 3'd2 ||
-        beats[1][47:40] != 8'd40 || beats[1][39:32] != 8'd0)
-      fail($sformatf("event header beat 1 %h", beats[1]));
-    if (trailer[63:56] != 8'hE0 || trailer[15:0] != 16'(beats.size()))
-      fail($sformatf("event trailer %h", trailer));
+    if (accepts.size() == 0) begin
+      fail("event without an accept");
+      return;
+    end
+    accept = accepts.pop_front();
+    build_event(accept);
+    if (window_has_pulse(accept.central)) pulse_events++;
+    else quiet_events++;
+    if (beats.size() != expected_beats.size())
+      fail(
+          $sformatf(
+          "event %0d of %0d beats, expected %0d", accept.number, beats.size(), expected_beats.size()
+          ));
+    mismatches = 0;
+    for (int i = 0; i < beats.size() && i < expected_beats.size(); i++) begin
+      if (beats[i] !== expected_beats[i]) begin
+        mismatches++;
+        if (mismatches <= 4)
+          fail($sformatf(
+               "event %0d beat %0d: %h, expected %h", accept.number, i, beats[i], expected_beats[i]
+               ));
+      end
+    end
+    if (mismatches > 4)
+      fail($sformatf("event %0d: %0d beats differ in all", accept.number, mismatches));
   endtask
 
   // The reset reaches the units two cycles after the port. The transfer
@@ -397,7 +495,7 @@ module eb_top_smoke_tb #(
     end
 
     // pulse crossings, by the nominal cycle of channel 0
-    if (front_running && front_phase == 0 && pulse_crossing(front_orbit, front_crossing)) begin
+    if (front_running && front_phase == 0 && pulse_crossing(front_count())) begin
       pulse_start.push_back(cycle);
       pulse_orbit.push_back(front_orbit);
     end
@@ -436,6 +534,9 @@ module eb_top_smoke_tb #(
     headers_after_reset = 0;
     frame_word = WORDS;
     events = 0;
+    accepts_sent = 0;
+    pulse_events = 0;
+    quiet_events = 0;
     forever begin
       @(posedge clk);
       check_cycle();
@@ -510,6 +611,34 @@ module eb_top_smoke_tb #(
     while (cycle < when) @(negedge clk);
   endtask
 
+  // free-running index of the crossing of a cycle after the first BCR
+  function automatic int crossing_index(int when);
+    return (bcr_cycle - reset_end) / PHASES + 1 + (when - bcr_cycle - 1) / PHASES;
+  endfunction
+
+  function automatic int central_crossing(int when);
+    return crossing_index(when) - LATENCY - crossing_index(bcr_cycle + 1);
+  endfunction
+
+  task automatic wait_for_central(int residue);
+    while (central_crossing(cycle) % 8 != residue) @(negedge clk);
+  endtask
+
+  // The lanes lock at crossing ORBIT, and the expected result word needs the
+  // samples from three crossings before the central one unmasked.
+  task automatic accept();
+    accept_t entry;
+    entry.number = accepts_sent++;
+    entry.crossing = 12'(((cycle - bcr_cycle - 1) / PHASES) % ORBIT);
+    entry.central_index = crossing_index(cycle) - LATENCY;
+    entry.central = central_crossing(cycle);
+    if (entry.central - 3 < ORBIT) fail("accept window reaches crossings before the lock");
+    accepts.push_back(entry);
+    l1a_strobe = 1'b1;
+    @(negedge clk);
+    l1a_strobe = 1'b0;
+  endtask
+
   initial begin
     logic [31:0] data;
 
@@ -538,9 +667,9 @@ module eb_top_smoke_tb #(
     if (data != {16'hEB50, 8'(NUM_SLICES), 4'd1, 4'd5}) fail($sformatf("ID %h", data));
     axil_read(channel_address(NUM_SLICES - 1, 14, `EB_WORD_COEF23), data);
     if (data != 32'h0000_0001) fail($sformatf("COEF23 of the last channel %h", data));
-    axil_write(channel_address(0, 0, `EB_WORD_ZS_THR), 32'h0000_0123);
+    axil_write(channel_address(0, 0, `EB_WORD_ZS_THR), ZS_THRESHOLD);
     axil_read(channel_address(0, 0, `EB_WORD_ZS_THR), data);
-    if (data != 32'h0000_0123) fail($sformatf("ZS_THR read back %h", data));
+    if (data != 32'(ZS_THRESHOLD)) fail($sformatf("ZS_THR read back %h", data));
     axil_write(16'h0040, ORBIT - 1);
     axil_read(16'h0090, data);
     if (data != 32'd0) fail($sformatf("SEED_THRESHOLD after reset %h", data));
@@ -572,13 +701,21 @@ module eb_top_smoke_tb #(
     axil_write(16'h0004, 32'h1);
     if (front_orbit != RAISED_ORBIT - 1) fail("threshold commit requested too late");
 
-    // one accept once the pipeline memory is full
+    // accept with the pulse in its central crossing, once the pipeline memory is full
     wait_until(reset_end + L1A_CROSSING * PHASES + 7);
     if (busy !== 1'b0) fail("busy after 128 crossings");
-    l1a_strobe   = 1'b1;
-    l1a_crossing = 12'(((cycle - bcr_cycle - 1) / PHASES) % ORBIT);
-    @(negedge clk);
-    l1a_strobe = 1'b0;
+    wait_for_central(4);
+    accept();
+
+    // one crossing later, queued behind the first event
+    repeat (PHASES - 1) @(negedge clk);
+    if (events != 0) fail("first event done before the second accept");
+    accept();
+
+    // window without a pulse
+    wait_until(reset_end + QUIET_CROSSING * PHASES + 7);
+    wait_for_central(0);
+    accept();
 
     wait_until(reset_end + RUN_CROSSINGS * PHASES);
 
@@ -594,7 +731,12 @@ module eb_top_smoke_tb #(
       fail($sformatf(
            "%0d pulse objects and %0d pulses without one checked", object_frames, no_object_frames
            ));
-    if (events != 1) fail($sformatf("%0d events for one accept", events));
+    $display("eb_top_smoke_tb: %0d events checked beat by beat, %0d with a pulse in the window",
+             events, pulse_events);
+    if (events != accepts_sent || accepts_sent != 3)
+      fail($sformatf("%0d events for %0d accepts", events, accepts_sent));
+    if (pulse_events != 2 || quiet_events != 1)
+      fail($sformatf("%0d windows with a pulse and %0d without", pulse_events, quiet_events));
     if (errors != 0) $fatal(1, "FAIL eb_top_smoke_tb: %0d errors", errors);
     $display("PASS eb_top_smoke_tb");
     $finish;
