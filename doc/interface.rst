@@ -1664,8 +1664,11 @@ Each function switches at a fixed crossing:
    * - readout settings
      - accepts arriving in crossing ``B`` or later
    * - test-pulse settings
-     - requests and pulses from crossing ``B`` on; an internal accept already
-       booked keeps the delay it was booked with
+     - requests and pulses from crossing ``B`` on: a request early enough to
+       fire at ``B`` and every later one take the new count, a sequence armed
+       before keeps its count, and a pulse at ``B`` or later takes the new
+       crossing, delay and spacing; an internal accept already booked keeps
+       the delay it was booked with
    * - playback and spy settings
      - crossing ``B``
    * - rate meters (``RATE_CONFIG``)
@@ -2125,9 +2128,11 @@ write whose handshake completes in ``T0(X) - 2`` or earlier, fires at
 ``T0(X)``. ``TP_CONFIG.delay`` crossings later, at phase 0, the sequencer
 inserts an internal accept flagged as a test-pulse event. It fires
 ``TP_REPEAT.count`` times (0 counts as 1), ``TP_REPEAT.spacing`` orbit starts
-apart (0 counts as 1), counting the orbit starts that a BCR forces. A pulse
-whose orbit is cut short before crossing ``X`` fires at crossing ``X`` of the
-next orbit that reaches it. A request while the sequence runs is ignored.
+apart (0 counts as 1), counting the orbit starts that a BCR forces. The count
+is taken when a request arms the sequencer, and each pulse sets the wait to
+the next one from the spacing in force at its own crossing. A pulse whose
+orbit is cut short before crossing ``X`` fires at crossing ``X`` of the next
+orbit that reaches it. A request while the sequence runs is ignored.
 
 Spy, playback and rate meters
 -----------------------------
