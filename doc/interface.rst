@@ -1664,11 +1664,12 @@ Each function switches at a fixed crossing:
    * - readout settings
      - accepts arriving in crossing ``B`` or later
    * - test-pulse settings
-     - requests and pulses from crossing ``B`` on: a request early enough to
-       fire at ``B`` and every later one take the new count, a sequence armed
-       before keeps its count, and a pulse at ``B`` or later takes the new
-       crossing, delay and spacing; an internal accept already booked keeps
-       the delay it was booked with
+     - requests and pulses from crossing ``B`` on: a ``tp_request`` strobe in
+       ``T0(B) - 1`` or later, or a ``COMMAND.tp`` write whose handshake
+       completes in ``T0(B) - 2`` or later, arms with the new count, a sequence
+       armed before keeps its count, and a pulse at ``B`` or later takes the
+       new crossing, delay and spacing; an internal accept already booked
+       keeps the delay it was booked with
    * - playback and spy settings
      - crossing ``B``
    * - rate meters (``RATE_CONFIG``)
