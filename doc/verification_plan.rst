@@ -298,6 +298,21 @@ Test cases
        ``n`` is 127, or 128 when the BCR cut one of the crossings 0 to 127
        short, and the model must name the same crossing and cycle
      - FN-RO-05, FN-RS-01
+   * - ``learn_reset_one``
+     - learning on one channel other than 0 with ``k = 1`` and an orbit of 32
+       crossings, and a one-cycle reset in each orbit of the gate and twice in
+       the install orbit. After each reset the learning registers, the counts
+       and ``BUNCH`` read as the model says, and learning runs through an
+       install again, followed by pulses and accepts
+     - FN-BC-02, FN-RS-01
+   * - ``reset_one_traffic``
+     - four one-cycle resets under full traffic: learning, test pulses,
+       compressed readout with accepts and back-pressure and an event in
+       flight, the spy armed, a commit pending and the oversampled mode set.
+       A write, a read and an accept wait for the first cycle after each reset,
+       and the reset values and every frame, event and register read after it
+       are checked against the model
+     - FN-RS-01, FN-RO-06, FN-BC-02, FN-TM-03, FN-OS-03
    * - ``bcr``
      - BCR in the wrong phase and at the wrong crossing
      - FN-TM-01

@@ -106,6 +106,7 @@ TOP_TESTS += os_veto_train os_filter_commit os_first_bcr os_primary_saturated
 TOP_TESTS += cluster_maps cluster_shapes cluster_commit cluster_masked cluster_oversampled cluster_reset
 TOP_TESTS += lost_first
 TOP_TESTS += busy_reset
+TOP_TESTS += learn_reset_one reset_one_traffic
 TOP_TESTS += comp_windows comp_masked_saturated comp_extremes comp_empty comp_commit_burst \
   comp_stall_verbatim comp_reset
 

@@ -270,6 +270,7 @@ package eb_tb_pkg;
   `include "eb_tb_tests_cluster.svh"
   `include "eb_tb_tests_lost_first.svh"
   `include "eb_tb_tests_busy_reset.svh"
+  `include "eb_tb_tests_reset_one.svh"
   `include "eb_tb_tests_compress.svh"
 
 endpackage

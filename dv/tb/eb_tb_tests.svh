@@ -1230,6 +1230,7 @@ function automatic eb_test_base create_test(string name, eb_env env);
     return create_cluster_test(name, env);
     "lost_first": return create_lost_first_test(name, env);
     "busy_reset": return create_busy_reset_test(name, env);
+    "learn_reset_one", "reset_one_traffic": return create_reset_one_test(name, env);
     "comp_windows", "comp_masked_saturated", "comp_extremes", "comp_empty", "comp_commit_burst",
         "comp_stall_verbatim", "comp_reset":
     return create_compress_test(name, env);
