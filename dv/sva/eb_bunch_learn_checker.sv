@@ -41,6 +41,12 @@ module eb_bunch_learn_checker (
   default disable iff ($sampled(!rst_n));
   // verilog_format: on
 
+  // The unit takes its reset values at the edge that ends its reset, so after
+  // a reset of one cycle the cycle before the first checked one still shows
+  // the values from before it. The channel checks compare with that cycle and
+  // need rst_n high in it too. The count checks take the reset value 0 as
+  // legal and need no such guard.
+
   a_one_port_request :
   assert property (@(posedge clk) !(acc_read && acc_write))
   else $error("eb_bunch_learn: accumulator read and write in one cycle");
@@ -48,7 +54,9 @@ module eb_bunch_learn_checker (
   // The slices pick samples with the learning channel, so it may move only
   // at the speculation step and at the decision.
   a_learning_channel_steps :
-  assert property (@(posedge clk) $changed(
+  assert property (@(posedge clk) $past(
+      rst_n
+  ) && $changed(
       {learn_valid, learn_slice, learn_channel}
   ) |-> $past(
       boundary || speculate_now
@@ -67,7 +75,11 @@ module eb_bunch_learn_checker (
   else $error("eb_bunch_learn: install_start longer than one cycle");
 
   a_install_channel_held :
-  assert property (@(posedge clk) $changed({install_slice, install_channel}) |-> install_start)
+  assert property (@(posedge clk) $past(
+      rst_n
+  ) && $changed(
+      {install_slice, install_channel}
+  ) |-> install_start)
   else $error("eb_bunch_learn: installing channel changed without install_start");
 
   a_gate_orbit_in_range :
