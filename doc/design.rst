@@ -1158,6 +1158,14 @@ nothing while ``ports_open`` is low or before their unit's first reset, and
 they sample their disable condition, so that both simulators drop an attempt
 in the same cycle.
 
+A reset of one cycle (``rst_n`` low in ``t`` only) resets the units in cycle
+``t + 2`` alone, and the ports open in ``t + 3``. In ``t + 2`` the registers
+of the units still hold their values from before the reset. A property that
+compares with the cycle before therefore also asks for that cycle to have been
+checked, unless the reset values alone decide it in ``t + 3`` (a count that may
+always return to 0, or a condition that a register cleared by the reset must
+meet first).
+
 Unit ports
 ----------
 
