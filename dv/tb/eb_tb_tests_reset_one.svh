@@ -66,6 +66,9 @@ class eb_test_reset_one_traffic extends eb_test_random;
   localparam int LEARN_CHANNEL = 9;
 
   int compressed_in_flight;
+  int learning_busy;
+  int commit_pending;
+  int resets_done;
 
   function new(eb_env env);
     super.new(env);
@@ -94,25 +97,44 @@ class eb_test_reset_one_traffic extends eb_test_random;
     commit();
   endtask
 
-  // every unit busy, then a commit left pending and the spy armed right before rst_n falls
-  task reset_one(int orbits);
+  function bit compressed_event_out();
+    return env.events.current != null && env.events.current.beats.size() >= 3 &&
+        env.events.current.beats[1][48];
+  endfunction
+
+  // Every unit busy, a commit left pending at the start of an orbit and the spy armed, then
+  // rst_n low for one cycle while a compressed event leaves, from crossing "from" of that orbit
+  // on and before its end. Accepts from crossing "from" of the orbit before, one latency
+  // earlier, put events on the stream there.
+  task reset_one(int orbits, int from);
     bit [31:0] value;
-    int waited = 0;
-    run_crossings(orbits * knobs.orbit_length + $urandom_range(0, knobs.orbit_length - 1));
+    run_crossings(orbits * knobs.orbit_length);
+    while (eb_model_crossing(env.sb.model) != from) run_crossings(1);
+    repeat (5) begin
+      accept();
+      run_crossings(2);
+    end
     env.strobes.request(STROBE_TP);
-    while (waited < 20000 && !(env.events.current != null &&
-                               env.events.current.beats.size() >= 3 &&
-                               env.events.current.beats[1][48])) begin
+    while (eb_model_crossing(env.sb.model) != 1) run_crossings(1);
+    env.write(REG_VETO, 32'd1);
+    env.write(REG_COMMIT, 32'd1);
+    env.write(REG_COMMAND, 32'h4);
+    env.read(REG_COMMIT, value);
+    if (value[0]) commit_pending++;
+    env.read(REG_LEARN_STATUS, value);
+    if (value[1:0] != 0) learning_busy++;
+    while (eb_model_crossing(env.sb.model) < from) run_crossings(1);
+    while (!compressed_event_out() && eb_model_crossing(
+        env.sb.model
+    ) < knobs.orbit_length - 2) begin
       env.wait_cycles(1);
-      waited++;
       check_stop();
     end
-    if (waited < 20000) compressed_in_flight++;
-    void'(env.axil.post_write(REG_VETO, 32'd1));
-    void'(env.axil.post_write(REG_COMMIT, 32'd1));
-    void'(env.axil.post_write(REG_COMMAND, 32'h4));
-    env.wait_axil_idle();
+    if (compressed_event_out()) compressed_in_flight++;
+    $display("%s: rst_n low for one cycle in crossing %0d, learning status %08x", name,
+             eb_model_crossing(env.sb.model), value);
     reset_in_traffic(1, 1);
+    resets_done++;
 
     // the reset values, then the settings again
     env.read(INPUT_MODE, value);
@@ -125,23 +147,31 @@ class eb_test_reset_one_traffic extends eb_test_random;
 
   virtual task body();
     bit [31:0] value;
+    // the load that the large build drains without a backlog
     knobs.pulse_per_mille = 20;
     knobs.accepts_on = 1;
-    knobs.accept_mean = 10;
+    knobs.accept_mean = 40;
     knobs.accept_min = 3;
-    knobs.tready_per_cent = 70;
+    knobs.tready_per_cent = 80;
     configure();
-    reset_one(1);
-    reset_one(2);
-    reset_one(3);
-    reset_one(2);
+    reset_one(1, 4);
+    reset_one(2, 20);
+    reset_one(3, 12);
+    reset_one(2, 8);
     run_crossings(3 * knobs.orbit_length);
     knobs.accepts_on = 0;
     knobs.pulse_per_mille = 0;
     run_crossings(10);
     env.read(REG_LEARN_STATUS, value);
-    if (compressed_in_flight < 4)
-      fail($sformatf("a compressed event in flight at %0d of 4 resets", compressed_in_flight));
+    $display(
+        "%s: %0d one-cycle resets, a compressed event in flight at %0d, learning busy at %0d, a commit pending at %0d, %0d compressed events",
+        name, resets_done, compressed_in_flight, learning_busy, commit_pending, env.sb.stat(
+        STAT_COMP_EVENTS));
+    if (compressed_in_flight < resets_done)
+      fail($sformatf(
+           "a compressed event in flight at %0d of %0d resets", compressed_in_flight, resets_done));
+    if (learning_busy == 0) fail("learning idle at every reset");
+    if (commit_pending == 0) fail("no reset with a commit pending");
     if (env.sb.stat(STAT_COMP_EVENTS) == 0) fail("no compressed event with records");
   endtask
 endclass
