@@ -3182,6 +3182,35 @@ than once in the file. They now name the lines that their text moved to, 165
 and 204, and both are killed by ``timing`` as before. The table holds 201
 rows: 188 killed, 11 proved equivalent and 2 waived (m19, m65).
 
+One-cycle resets
+~~~~~~~~~~~~~~~~
+
+A one-cycle ``rst_n`` gives every unit a one-cycle reset in ``t + 2``, and the
+ports open in ``t + 3``. The bound checkers start again in ``t + 3``, where the
+cycle before still shows the values from before the reset. With the learning
+engine collecting or installing on a channel other than 0,
+``a_learning_channel_steps`` of ``eb_bunch_learn_checker`` fired in ``t + 3``
+on the change that the reset itself made, and ``a_install_channel_held`` had
+the same fault. Both now also need ``rst_n`` high in the cycle before. The
+other properties of ``dv/sva`` that compare with the cycle before either carry
+that condition already (the step checks of ``eb_timing`` and ``eb_fir``) or are
+decided in ``t + 3`` by the reset values alone.
+
+The tests ``learn_reset_one`` and ``reset_one_traffic`` were written for this
+and failed on both builds before the change, each on
+``a_learning_channel_steps``. After it both pass on both builds, and so do
+``reset``, ``reset_points``, ``reset_cycles``, ``reset_pulse``,
+``bunch_reset``, ``cluster_reset``, ``comp_reset`` and ``os_reset``. In
+``reset_one_traffic`` every one of the four resets found a compressed event on
+the stream, a commit pending and the learning engine busy.
+
+The second simulator, which goes on after a failed assertion, showed the same
+on the small build. Before the change ``learn_reset_one_small`` raised
+``a_learning_channel_steps`` after each of its four resets and
+``a_install_channel_held`` after the one in the install orbit, while every
+frame, event and register read still matched the model. After it both tests
+pass there.
+
 Known issues
 ------------
 
