@@ -303,7 +303,7 @@ struct eb_model {
     /* test pulses */
     int tp_running;
     int tp_fires;
-    uint32_t tp_next_orbit;
+    uint32_t tp_last_orbit;
     int64_t tp_accepts[64];
     int tp_accept_count;
     int64_t tp_fire_cycle;
@@ -1216,13 +1216,16 @@ static void tp_crossing_start(eb_model *m, crossing_t *r) {
     if (count == 0) count = 1;
     if (spacing == 0) spacing = 1;
 
+    /* count and spacing are those in force at the crossing of the pulse, so a commit during a
+     * sequence spaces the next pulse from the last one by the new spacing */
     if (m->tp_running && m->tp_fires < count && m->crossing == target &&
-        (m->tp_fires == 0 || m->orbit_count == m->tp_next_orbit)) {
+        (m->tp_fires == 0 ||
+         ((m->orbit_count - m->tp_last_orbit) & 0xFFFFFF) >= (uint32_t)spacing)) {
         m->tp_fire_cycle = m->cycle;
         r->test_pulse = 1;
         if (m->tp_accept_count < 64) m->tp_accepts[m->tp_accept_count++] = m->seq + delay;
         m->tp_fires++;
-        m->tp_next_orbit = (m->orbit_count + (uint32_t)spacing) & 0xFFFFFF;
+        m->tp_last_orbit = m->orbit_count;
     }
 }
 
