@@ -323,6 +323,8 @@ struct eb_model {
     uint16_t playback[MAX_SLICES][512];
     uint32_t playback_addr[MAX_SLICES];
     uint32_t spy_addr[MAX_SLICES];
+    int64_t spy_addr_written[MAX_SLICES];
+    int spy_addr_open[MAX_SLICES];
 
     crossing_t *ring;
 
@@ -707,6 +709,8 @@ static void reset_state(eb_model *m) {
     memset(m->final_veto, 0, sizeof m->final_veto);
     memset(m->playback_addr, 0, sizeof m->playback_addr);
     memset(m->spy_addr, 0, sizeof m->spy_addr);
+    memset(m->spy_addr_open, 0, sizeof m->spy_addr_open);
+    for (int s = 0; s < MAX_SLICES; s++) m->spy_addr_written[s] = -1000000;
 
     memset(m->ring, 0, sizeof(crossing_t) * CROSSING_RING);
     for (int i = 0; i < CROSSING_RING; i++) m->ring[i].seq = -1000000;
@@ -2035,6 +2039,8 @@ int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb) {
     case R_LEARN_MASK: return bunch_write(m, &r, data, strb);
     case R_SPY_ADDR:
         m->spy_addr[r.slice] = ((m->spy_addr[r.slice] & ~bytes) | (data & bytes)) & 0x1FF;
+        m->spy_addr_written[r.slice] = m->cycle;
+        if ((bytes & 0x1FF) == 0x1FF) m->spy_addr_open[r.slice] = 0;
         return EB_MODEL_OKAY;
     case R_PLAYBACK_ADDR:
         m->playback_addr[r.slice] = ((m->playback_addr[r.slice] & ~bytes) | (data & bytes)) & 0x1FF;
@@ -2130,7 +2136,18 @@ int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
     case R_PED_AVERAGE:
     case R_SPY_DATA:
         *check_mask = 0;
-        status_read(m, r.kind, r.index, r.slice, ar_cycle);
+        /* The interface orders neither way a SPY_ADDR write that lands while a SPY_DATA read
+         * waits: the read and its step may come before the write or after it. The read and the
+         * address stay open until the next write of the whole address. */
+        if (r.kind == R_SPY_DATA && (m->spy_addr_written[r.slice] >= (int64_t)ar_cycle ||
+                                     m->spy_addr_open[r.slice])) {
+            if (!m->spy_addr_open[r.slice])
+                ambiguous(m, "SPY_DATA read of slice %d (AR at %lld) meets a SPY_ADDR write",
+                          r.slice, (long long)ar_cycle);
+            m->spy_addr_open[r.slice] = 1;
+        } else {
+            status_read(m, r.kind, r.index, r.slice, ar_cycle);
+        }
         if (r.kind == R_SPY_DATA) m->spy_addr[r.slice] = memory_address_step(m->spy_addr[r.slice]);
         break;
     case R_GLOBAL:
@@ -2184,7 +2201,10 @@ int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
             changed_since(m->lane[r.slice].sticky_set, ar_cycle))
             *check_mask = 0;
         break;
-    case R_SPY_ADDR: *data = m->spy_addr[r.slice]; break;
+    case R_SPY_ADDR:
+        *data = m->spy_addr[r.slice];
+        if (m->spy_addr_open[r.slice]) *check_mask = 0;
+        break;
     case R_PLAYBACK_ADDR: *data = m->playback_addr[r.slice]; break;
     case R_LEARN_CONFIG:
     case R_LEARN_STATUS:
