@@ -53,6 +53,7 @@ class eb_axil_txn;
   bit            w_done;
   bit            ar_done;
   bit            reported;
+  bit            overlap;
   int            aw_wait;
   int            w_wait;
   longint        aw_cycle;
@@ -72,6 +73,7 @@ class eb_axil_master;
   eb_axil_txn        writes         [$];
   eb_axil_txn        reads          [$];
   eb_axil_txn        write_now;
+  eb_axil_txn        answer_wait    [$];
   eb_axil_txn        read_now;
   int                completed;
   int                table_accesses;
@@ -102,11 +104,22 @@ class eb_axil_master;
     return t;
   endfunction
 
+  // A write posted with overlap starts its AW and W once the write before it has both
+  // handshakes, without waiting for that write's response
+  function eb_axil_txn post_write_overlapped(bit [15:0] addr, bit [31:0] data,
+                                             bit [3:0] strb = 4'hF);
+    eb_axil_txn t = post_write(addr, data, strb);
+    t.overlap = 1;
+    return t;
+  endfunction
+
   function bit busy();
-    return write_now != null || read_now != null || writes.size() != 0 || reads.size() != 0;
+    return write_now != null || answer_wait.size() != 0 || read_now != null ||
+        writes.size() != 0 || reads.size() != 0;
   endfunction
 
   function void sample (longint cycle, bit closed);
+    eb_axil_txn answered;
     if (write_now != null) begin
       if (vif.awvalid && vif.awready) begin
         write_now.aw_done  = 1;
@@ -121,27 +134,33 @@ class eb_axil_master;
         write_now.handshake_cycle = cycle;
         write_now.expected_response = sb.write(write_now.addr, write_now.data, write_now.strb);
       end
-      if (vif.bvalid === 1'b1 && write_now.b_valid_cycle < 0) write_now.b_valid_cycle = cycle;
+    end
+
+    // responses come in order, the oldest write first
+    answered = answer_wait.size() != 0 ? answer_wait[0] : write_now;
+    if (answered != null) begin
+      if (vif.bvalid === 1'b1 && answered.b_valid_cycle < 0) answered.b_valid_cycle = cycle;
       if (vif.bvalid === 1'b1 && vif.bready) begin
-        check_table_response(write_now, write_now.handshake_cycle, write_now.b_valid_cycle);
-        if (!write_now.reported)
-          sb.error($sformatf("AXI write of 0x%04x", write_now.addr), "B after AW and W",
+        check_table_response(answered, answered.handshake_cycle, answered.b_valid_cycle);
+        if (!answered.reported)
+          sb.error($sformatf("AXI write of 0x%04x", answered.addr), "B after AW and W",
                    "B before the address and data handshakes");
-        else if (vif.bresp !== write_now.expected_response)
+        else if (vif.bresp !== answered.expected_response)
           sb.error($sformatf(
                    "AXI write of 0x%04x data %08x strb %h",
-                   write_now.addr,
-                   write_now.data,
-                   write_now.strb
-                   ), $sformatf("BRESP %0d", write_now.expected_response), $sformatf(
+                   answered.addr,
+                   answered.data,
+                   answered.strb
+                   ), $sformatf("BRESP %0d", answered.expected_response), $sformatf(
                    "BRESP %0d", vif.bresp));
-        if (write_now.reported) sb.write_answered();
-        write_now.response = vif.bresp;
-        write_now.done = 1;
-        write_now.done_cycle = cycle;
-        cov.sample_axil(1, vif.bresp, write_now.addr);
+        if (answered.reported) sb.write_answered();
+        answered.response = vif.bresp;
+        answered.done = 1;
+        answered.done_cycle = cycle;
+        cov.sample_axil(1, vif.bresp, answered.addr);
         completed++;
-        write_now = null;
+        if (answer_wait.size() != 0) void'(answer_wait.pop_front());
+        else write_now = null;
       end
     end else if (vif.bvalid === 1'b1 && !closed) begin
       sb.error("AXI write channel idle", "BVALID low", "BVALID high");
@@ -188,6 +207,11 @@ class eb_axil_master;
       write_now.aborted = 1;
       write_now.done = 1;
     end
+    foreach (answer_wait[i]) begin
+      answer_wait[i].aborted = 1;
+      answer_wait[i].done = 1;
+    end
+    answer_wait.delete();
     if (read_now != null) begin
       read_now.aborted = 1;
       read_now.done = 1;
@@ -214,6 +238,11 @@ class eb_axil_master;
       vif.bready  = 0;
       vif.rready  = 0;
       return;
+    end
+    if (write_now != null && write_now.reported && !write_now.done && writes.size() != 0 &&
+        writes[0].overlap) begin
+      answer_wait.push_back(write_now);
+      write_now = null;
     end
     if (write_now == null && writes.size() != 0) begin
       write_now = writes.pop_front();
