@@ -287,6 +287,43 @@ Test cases
        boundary. Only the window that reaches before crossing 0 carries the
        data-lost flag
      - FN-RO-04, FN-RS-01
+   * - ``table_addr_meet``
+     - a ``TABLE_ADDR`` write that lands while a ``TABLE_DATA`` read or write
+       waits for its response. The access and its step of ``x`` come first, so
+       ``TABLE_ADDR`` then reads as written, and a write of some byte lanes only
+       merges with the stepped address. Covers the increment bit set before,
+       after and in both, channels of each build, and 24 random rounds with the
+       write placed 0 to 14 cycles after the AR handshake. Every read value and
+       ``TABLE_ADDR`` after every access are checked against the model
+     - FN-BC-04, FN-RG-01
+   * - ``spy_addr_meet``
+     - a ``SPY_ADDR`` write that lands while a ``SPY_DATA`` read of a frozen
+       ring waits. The interface allows either order, so the read must return
+       the word at the old address with ``SPY_ADDR`` as written, or the word at
+       the written address with ``SPY_ADDR`` one step on. Both words are first
+       read alone and checked by the model, which leaves the meeting read open
+     - FN-RG-01
+   * - ``tp_commit_crossing``
+     - a sequence armed by ``COMMAND.tp`` or ``tp_request`` under one
+       ``TP_CONFIG.crossing``, with another committed at the next boundary
+       ``B``. The pulse comes at the new crossing from ``B`` on (crossing 0 to
+       4, 4 to 0, 0 to 6), checked at ``tp_fire``, in the frame header and in
+       the event of the internal accept
+     - FN-TM-03, FN-RG-02
+   * - ``tp_commit_delay``
+     - the delay alone committed at ``B``. A pulse at ``B`` books its accept
+       with the new delay, while an accept booked before ``B`` keeps the delay
+       it was booked with
+     - FN-TM-03, FN-RG-02
+   * - ``tp_commit_repeat``
+     - count and spacing committed one orbit after the first pulse of a
+       sequence. The next pulse is spaced from the last one by the new spacing,
+       and the sequence stops at the new count
+     - FN-TM-03, FN-RG-02
+   * - ``tp_commit_request``
+     - ``tp_request`` sampled 1 to 14 cycles before ``T0(B)``, with the crossing
+       changed between 0 and 3 at ``B``. The pulse follows the new crossing
+     - FN-TM-03, FN-RG-02
    * - ``busy_reset``
      - twelve rounds, each a reset of one to five cycles followed by no BCR or
        by a first BCR in a chosen cycle: the first cycle after reset, phases

@@ -105,6 +105,17 @@ TOP_TESTS += os_late_errors os_skew os_set_change os_corr_one os_mode_commit os_
 TOP_TESTS += os_veto_train os_filter_commit os_first_bcr os_primary_saturated
 TOP_TESTS += cluster_maps cluster_shapes cluster_commit cluster_masked cluster_oversampled cluster_reset
 TOP_TESTS += lost_first
+TOP_TESTS += table_addr_meet spy_addr_meet tp_commit_crossing tp_commit_delay tp_commit_repeat tp_commit_request
+KNOWN_FAIL.table_addr_meet_small := a TABLE_DATA read whose wait a TABLE_ADDR write lands in reads the old entry but steps the written address, and a partial TABLE_ADDR write merges with the unstepped address
+KNOWN_FAIL.table_addr_meet_large := $(KNOWN_FAIL.table_addr_meet_small)
+KNOWN_FAIL.tp_commit_crossing_small := a test pulse at the commit boundary B uses the crossing in force before B
+KNOWN_FAIL.tp_commit_crossing_large := $(KNOWN_FAIL.tp_commit_crossing_small)
+KNOWN_FAIL.tp_commit_delay_small := the pulse at the commit boundary B books its accept with the delay in force before B
+KNOWN_FAIL.tp_commit_delay_large := $(KNOWN_FAIL.tp_commit_delay_small)
+KNOWN_FAIL.tp_commit_repeat_small := the pulse after a commit during a sequence keeps the spacing in force before the commit
+KNOWN_FAIL.tp_commit_repeat_large := $(KNOWN_FAIL.tp_commit_repeat_small)
+KNOWN_FAIL.tp_commit_request_small := a pulse requested just before the commit boundary B fires at the crossing in force before B
+KNOWN_FAIL.tp_commit_request_large := $(KNOWN_FAIL.tp_commit_request_small)
 TOP_TESTS += busy_reset
 TOP_TESTS += comp_windows comp_masked_saturated comp_extremes comp_empty comp_commit_burst \
   comp_stall_verbatim comp_reset

@@ -271,5 +271,6 @@ package eb_tb_pkg;
   `include "eb_tb_tests_lost_first.svh"
   `include "eb_tb_tests_busy_reset.svh"
   `include "eb_tb_tests_compress.svh"
+  `include "eb_tb_tests_meet.svh"
 
 endpackage

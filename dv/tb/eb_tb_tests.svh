@@ -1229,6 +1229,9 @@ function automatic eb_test_base create_test(string name, eb_env env);
         "cluster_reset":
     return create_cluster_test(name, env);
     "lost_first": return create_lost_first_test(name, env);
+    "table_addr_meet", "spy_addr_meet", "tp_commit_crossing", "tp_commit_delay",
+        "tp_commit_repeat", "tp_commit_request":
+    return create_meet_test(name, env);
     "busy_reset": return create_busy_reset_test(name, env);
     "comp_windows", "comp_masked_saturated", "comp_extremes", "comp_empty", "comp_commit_burst",
         "comp_stall_verbatim", "comp_reset":
