@@ -1,4 +1,4 @@
-// Requests that meet: TABLE_ADDR writes during TABLE_DATA accesses, and test-pulse commits
+// Requests that meet: address writes during table and spy data accesses, and test-pulse commits
 
 class eb_test_meet extends eb_test_base;
   string  missing;
@@ -161,10 +161,10 @@ class eb_test_table_addr_meet extends eb_test_meet;
     int x_old;
     int x_new;
 
-    fill(10, 12'hAEF);
-    fill(46, 12'h567);
-    fill(10, 12'h567);
-    fill(46, 12'hAEF);
+    fill(10, 'hAEF);
+    fill(46, 'h567);
+    fill(10, 'h567);
+    fill(46, 'hAEF);
     accept();
 
     // as filed: read at (10, 0xAEF), increment clear, then (46, 0x567) with increment set
@@ -488,7 +488,7 @@ class eb_test_tp_commit_request extends eb_test_tp_commit;
       int target = i % 2 == 0 ? 3 : 0;
       request_before_commit(tp_config(target, 2), tp_repeat(1, 0), lead[i], b);
       expect_fires($sformatf("request %0d cycles before T0(B), crossing %0d committed", lead[i],
-                             target), b, '{b + target}, 10);
+                             target), b, '{b + longint'(target)}, 10);
     end
   endtask
 endclass
