@@ -303,7 +303,7 @@ struct eb_model {
     /* test pulses */
     int tp_running;
     int tp_fires;
-    uint32_t tp_next_orbit;
+    uint32_t tp_last_orbit;
     int64_t tp_accepts[64];
     int tp_accept_count;
     int64_t tp_fire_cycle;
@@ -323,6 +323,8 @@ struct eb_model {
     uint16_t playback[MAX_SLICES][512];
     uint32_t playback_addr[MAX_SLICES];
     uint32_t spy_addr[MAX_SLICES];
+    int64_t spy_addr_written[MAX_SLICES];
+    int spy_addr_open[MAX_SLICES];
 
     crossing_t *ring;
 
@@ -707,6 +709,8 @@ static void reset_state(eb_model *m) {
     memset(m->final_veto, 0, sizeof m->final_veto);
     memset(m->playback_addr, 0, sizeof m->playback_addr);
     memset(m->spy_addr, 0, sizeof m->spy_addr);
+    memset(m->spy_addr_open, 0, sizeof m->spy_addr_open);
+    for (int s = 0; s < MAX_SLICES; s++) m->spy_addr_written[s] = -1000000;
 
     memset(m->ring, 0, sizeof(crossing_t) * CROSSING_RING);
     for (int i = 0; i < CROSSING_RING; i++) m->ring[i].seq = -1000000;
@@ -1216,13 +1220,16 @@ static void tp_crossing_start(eb_model *m, crossing_t *r) {
     if (count == 0) count = 1;
     if (spacing == 0) spacing = 1;
 
+    /* count and spacing are those in force at the crossing of the pulse, so a commit during a
+     * sequence spaces the next pulse from the last one by the new spacing */
     if (m->tp_running && m->tp_fires < count && m->crossing == target &&
-        (m->tp_fires == 0 || m->orbit_count == m->tp_next_orbit)) {
+        (m->tp_fires == 0 ||
+         ((m->orbit_count - m->tp_last_orbit) & 0xFFFFFF) >= (uint32_t)spacing)) {
         m->tp_fire_cycle = m->cycle;
         r->test_pulse = 1;
         if (m->tp_accept_count < 64) m->tp_accepts[m->tp_accept_count++] = m->seq + delay;
         m->tp_fires++;
-        m->tp_next_orbit = (m->orbit_count + (uint32_t)spacing) & 0xFFFFFF;
+        m->tp_last_orbit = m->orbit_count;
     }
 }
 
@@ -2032,6 +2039,8 @@ int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb) {
     case R_LEARN_MASK: return bunch_write(m, &r, data, strb);
     case R_SPY_ADDR:
         m->spy_addr[r.slice] = ((m->spy_addr[r.slice] & ~bytes) | (data & bytes)) & 0x1FF;
+        m->spy_addr_written[r.slice] = m->cycle;
+        if ((bytes & 0x1FF) == 0x1FF) m->spy_addr_open[r.slice] = 0;
         return EB_MODEL_OKAY;
     case R_PLAYBACK_ADDR:
         m->playback_addr[r.slice] = ((m->playback_addr[r.slice] & ~bytes) | (data & bytes)) & 0x1FF;
@@ -2127,7 +2136,18 @@ int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
     case R_PED_AVERAGE:
     case R_SPY_DATA:
         *check_mask = 0;
-        status_read(m, r.kind, r.index, r.slice, ar_cycle);
+        /* The interface orders neither way a SPY_ADDR write that lands while a SPY_DATA read
+         * waits: the read and its step may come before the write or after it. The read and the
+         * address stay open until the next write of the whole address. */
+        if (r.kind == R_SPY_DATA && (m->spy_addr_written[r.slice] >= (int64_t)ar_cycle ||
+                                     m->spy_addr_open[r.slice])) {
+            if (!m->spy_addr_open[r.slice])
+                ambiguous(m, "SPY_DATA read of slice %d (AR at %lld) meets a SPY_ADDR write",
+                          r.slice, (long long)ar_cycle);
+            m->spy_addr_open[r.slice] = 1;
+        } else {
+            status_read(m, r.kind, r.index, r.slice, ar_cycle);
+        }
         if (r.kind == R_SPY_DATA) m->spy_addr[r.slice] = memory_address_step(m->spy_addr[r.slice]);
         break;
     case R_GLOBAL:
@@ -2181,7 +2201,10 @@ int eb_model_read(eb_model *m, uint32_t addr, uint64_t ar_cycle, uint32_t *data,
             changed_since(m->lane[r.slice].sticky_set, ar_cycle))
             *check_mask = 0;
         break;
-    case R_SPY_ADDR: *data = m->spy_addr[r.slice]; break;
+    case R_SPY_ADDR:
+        *data = m->spy_addr[r.slice];
+        if (m->spy_addr_open[r.slice]) *check_mask = 0;
+        break;
     case R_PLAYBACK_ADDR: *data = m->playback_addr[r.slice]; break;
     case R_LEARN_CONFIG:
     case R_LEARN_STATUS:
@@ -2267,6 +2290,15 @@ typedef struct {
     uint32_t mask[MASK_WORDS];
 } boundary_t;
 
+/* TABLE_ADDR writes, kept so that a TABLE_DATA read answered later can be put before them */
+#define ADDR_LOG 16
+typedef struct {
+    int64_t cycle;
+    uint32_t before;
+    uint32_t data;
+    uint32_t bytes;
+} addr_write_t;
+
 struct bunch_state {
     int16_t table[MAX_CHANNELS][TABLE_DEPTH];
     uint8_t known[MAX_CHANNELS][TABLE_DEPTH];
@@ -2280,6 +2312,9 @@ struct bunch_state {
     int64_t addr_lo;
     int64_t addr_hi;
     int addr_write;
+    int addr_unknown;
+    addr_write_t addr_log[ADDR_LOG];
+    int64_t addr_log_total;
     uint32_t learn_config;
     uint32_t learn_mask[MASK_WORDS];
 
@@ -2483,6 +2518,8 @@ static void bunch_reset(eb_model *m) {
     b->table_addr = 0;
     b->addr_lo = b->addr_hi = -1000000;
     b->addr_write = 0;
+    b->addr_unknown = 0;
+    b->addr_log_total = 0;
     b->learn_config = 0;
     memset(b->learn_mask, 0, sizeof b->learn_mask);
     b->boundary_count = 0;
@@ -2813,6 +2850,40 @@ static void bunch_learn(eb_model *m, int64_t seq, int g, int64_t s, int taint) {
 }
 
 /* Register access */
+#define TABLE_ADDR_FIELDS 0x80FF0FFFu
+
+static uint32_t table_addr_merge(uint32_t addr, uint32_t data, uint32_t bytes) {
+    return ((addr & ~bytes) | (data & bytes)) & TABLE_ADDR_FIELDS;
+}
+
+static uint32_t table_addr_step(uint32_t addr) {
+    if (!(addr >> 31)) return addr;
+    return (addr & ~0xFFFu) | ((addr + 1) & 0xFFF);
+}
+
+/* A TABLE_DATA read and its step come before every TABLE_ADDR write that lands after its AR
+ * handshake, so the read uses the address as it stood then (used) and the writes merge with the
+ * stepped address (left). A write in the AR cycle itself goes before the read when
+ * ar_cycle_first is set and after it otherwise. */
+static void table_read_order(const struct bunch_state *b, int64_t ar, int ar_cycle_first,
+                             uint32_t *used, uint32_t *left) {
+    int64_t oldest = b->addr_log_total > ADDR_LOG ? b->addr_log_total - ADDR_LOG : 0;
+    int64_t k = b->addr_log_total;
+    while (k > oldest) {
+        const addr_write_t *w = &b->addr_log[(k - 1) % ADDR_LOG];
+        if (w->cycle < ar || (w->cycle == ar && ar_cycle_first)) break;
+        k--;
+    }
+    uint32_t addr = k == b->addr_log_total ? b->table_addr : b->addr_log[k % ADDR_LOG].before;
+    *used = addr;
+    addr = table_addr_step(addr);
+    for (; k < b->addr_log_total; k++) {
+        const addr_write_t *w = &b->addr_log[k % ADDR_LOG];
+        addr = table_addr_merge(addr, w->data, w->bytes);
+    }
+    *left = addr;
+}
+
 static int bunch_write(eb_model *m, const reg_t *r, uint32_t data, uint32_t strb) {
     struct bunch_state *b = m->bunch;
     uint32_t bytes = byte_mask(strb);
@@ -2834,12 +2905,20 @@ static int bunch_write(eb_model *m, const reg_t *r, uint32_t data, uint32_t strb
         *reg = ((*reg & ~bytes) | (data & bytes)) & valid;
         return EB_MODEL_OKAY;
     }
-    case R_TABLE_ADDR:
-        b->table_addr = ((b->table_addr & ~bytes) | (data & bytes)) & 0x80FF0FFFu;
+    case R_TABLE_ADDR: {
+        addr_write_t *w = &b->addr_log[b->addr_log_total % ADDR_LOG];
+        w->cycle = m->cycle;
+        w->before = b->table_addr;
+        w->data = data;
+        w->bytes = bytes;
+        b->addr_log_total++;
+        b->table_addr = table_addr_merge(b->table_addr, data, bytes);
+        if ((bytes & TABLE_ADDR_FIELDS) == TABLE_ADDR_FIELDS) b->addr_unknown = 0;
         b->addr_lo = m->cycle;
         b->addr_hi = m->cycle;
         b->addr_write = 0;
         return EB_MODEL_OKAY;
+    }
     case R_TABLE_DATA: {
         int g = (int)((b->table_addr >> 16) & 0xFF), x = (int)(b->table_addr & 0xFFF);
         if (g >= m->channels) return EB_MODEL_SLVERR;
@@ -2931,17 +3010,29 @@ static int bunch_read(eb_model *m, const reg_t *r, uint64_t ar_cycle, uint32_t *
         return EB_MODEL_OKAY;
     case R_TABLE_ADDR:
         *data = b->table_addr;
-        if (b->addr_hi >= ar && b->addr_lo <= now) *check_mask = 0;
+        if ((b->addr_hi >= ar && b->addr_lo <= now) || b->addr_unknown) *check_mask = 0;
         return EB_MODEL_OKAY;
     case R_TABLE_DATA: {
-        int g = (int)((b->table_addr >> 16) & 0xFF), x = (int)(b->table_addr & 0xFFF);
+        uint32_t used, left, used_late, left_late;
+        table_read_order(b, ar, 1, &used, &left);
+        table_read_order(b, ar, 0, &used_late, &left_late);
+        int g = (int)((used >> 16) & 0xFF), x = (int)(used & 0xFFF);
+        int g_late = (int)((used_late >> 16) & 0xFF), x_late = (int)(used_late & 0xFFF);
         if (g >= m->channels) {
             *check_mask = 0xFFFFFFFF;
+            b->table_addr = left;
             return EB_MODEL_SLVERR;
         }
         int32_t value = b->table[g][x];
-        int fixed = b->known[g][x];
-        if (b->addr_hi >= ar && b->addr_lo <= now) fixed = 0;
+        int fixed = b->known[g][x] && !b->addr_unknown;
+        /* a TABLE_ADDR write during the read is ordered after it, so only the step of a
+         * TABLE_DATA write still in flight leaves the address open */
+        if (b->addr_write && b->addr_hi >= ar && b->addr_lo <= now) fixed = 0;
+        /* a TABLE_ADDR write in the AR cycle itself may go either side of the read */
+        if (used_late != used && (g_late >= m->channels || !b->known[g_late][x_late] ||
+                                  b->table[g_late][x_late] != value))
+            fixed = 0;
+        if (left_late != left) b->addr_unknown = 1;
         /* software writes landing inside the read */
         for (int i = 0; i < b->soft_total && i < SOFT_WRITES; i++) {
             const soft_write_t *w = &b->soft[i];
@@ -2970,7 +3061,7 @@ static int bunch_read(eb_model *m, const reg_t *r, uint64_t ar_cycle, uint32_t *
                          "flight or an unknown entry",
                       g, x, (long long)ar);
         }
-        if (b->table_addr >> 31) b->table_addr = (b->table_addr & ~0xFFFu) | ((uint32_t)(x + 1) & 0xFFF);
+        b->table_addr = left;
         return EB_MODEL_OKAY;
     }
     default: return EB_MODEL_SLVERR;

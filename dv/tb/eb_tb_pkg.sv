@@ -272,5 +272,6 @@ package eb_tb_pkg;
   `include "eb_tb_tests_busy_reset.svh"
   `include "eb_tb_tests_reset_one.svh"
   `include "eb_tb_tests_compress.svh"
+  `include "eb_tb_tests_meet.svh"
 
 endpackage
