@@ -2310,6 +2310,115 @@ changes 50 ps after the ideal clock edge by the constraints, while the clock
 tree reaches the registers of the slice some 270 ps late, so hold repair pads
 every path from an input port, and the wider margin pads it further.
 
+Synthesis and layout after the table-address and test-pulse repairs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two repairs change the RTL of layout units. ``eb_regs_table`` steps
+``TABLE_ADDR.x`` in the cycle a ``TABLE_DATA`` access starts and holds a
+``TABLE_ADDR`` write for the two cycles after the AR handshake of a
+``TABLE_DATA`` read, which reaches ``eb_regs``. The test-pulse sequencer loads
+its settings in the cycle that decides a commit, which reaches
+``eb_timing``. Both builds were synthesized again, and ``eb_regs`` and
+``eb_timing`` were laid out again from scratch with the settings, constraints
+and tool scripts of the earlier layouts. No ECO or metal change was used, and
+none is kept in the tree. Every run below is on commit 1153cd7, with four
+threads or cores a run while other runs shared the machine, and each passed at
+its first attempt. The commands were ``make synth`` (490 s for the large
+build, 131 s for the small one) and ``make pnr PNR_RUNS="eb_regs eb_timing"``
+(layouts 52 s and 62 s, equivalence 4 s and 3 s, the small build synthesized
+again in 139 s for its gate runs).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Make target
+     - Cells (registers)
+     - Area um²
+     - Setup slack ps
+     - Worst path
+   * - large
+     - ``make synth``
+     - 1,232,677 (319,685)
+     - 785,100
+     - 18 (met)
+     - ``tap_coef_reg[4][1]`` to ``low_product_reg[19]`` of the filter in
+       slice 7 (17.8)
+   * - small
+     - ``make synth``
+     - 356,924 (96,511)
+     - 209,016
+     - 3 (met)
+     - ``rmw2_sample_reg[0]`` to ``rmw3_new_sum_reg[24]`` of
+       ``eb_bunch_learn`` (3.2)
+   * - ``eb_regs``
+     - ``make pnr PNR_RUNS="eb_regs eb_timing"``
+     - 9,155 (2,885)
+     - 1,352
+     - 1 (met)
+     - ``u_axil_slave.read_addr_reg[4]`` to ``u_status.lost_count_reg[30]``
+       (1.0)
+   * - ``eb_timing``
+     - ``make pnr PNR_RUNS="eb_regs eb_timing"``
+     - 4,211 (1,094)
+     - 925
+     - 7 (met)
+     - ``crossing_reg[4]`` to ``u_pattern.empty_reg`` (6.7)
+
+The rows below are printed by ``syn/layout_table.py`` and replace those of
+``eb_regs`` and ``eb_timing`` in the tables above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (registers)
+     - Cell area um²
+     - WC setup / hold ps
+     - BC setup / hold ps
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Reset
+   * - ``eb_regs``
+     - 9,155 (2,885)
+     - 1,549
+     - 291.6 / 40.5
+     - 409.3 / 10.2
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``eb_timing``
+     - 4,211 (1,094)
+     - 710
+     - 266.7 / 33.1
+     - 396.9 / 9.3
+     - 0
+     - 0
+     - pass
+     - pass
+
+Both units route with no unrouted net and no DRC violation, meet setup and
+hold at both corners, are proved equal to their RTL and pass their reset runs.
+The sequencer added 494 cells to ``eb_timing``, and its setup slack at WC fell
+from 331.7 ps to 266.7 ps, with ``crossing_reg`` to ``u_tp.remaining_reg``
+(the count of a request taken in the commit cycle) now the worst path between
+registers. The reset run of the small build as a whole passed
+(``make build/pnr/small/gate/result``).
+
+The small build's netlist also ran the top-level smoke test
+(``eb_top_smoke_tb``) in the simulator, started from unknown values, in place
+of the RTL top (``make build/pnr/small/gate_top/result``, 14 s, 27.5 s of
+CPU). It drives lane traffic and register writes, reads and commits, takes
+three accepts under random backpressure and checks 303 valid frames (239 of
+them word by word) and every beat of the three events against values worked
+out from its stimulus, and every control output is known from the end of
+reset on. It passed. Netlist copies with one output register of
+``m_axis_tdata`` tied to 0 or one object-lane register left open failed it,
+and so did the RTL with one sample word of the copy engine changed (all three
+were deliberate test faults in scratch copies, never committed).
+
 Verification runs
 -----------------
 
@@ -3319,8 +3428,10 @@ Known issues
        reset ``eb_readout`` met setup at WC with 14.9 ps. With compression it
        meets with 18.9 ps on the same path, and its hold repair after the
        clock tree stopped at its buffer limit, so the repair after global
-       routing had to finish it. An RTL change in any of these units can tip
-       them.
+       routing had to finish it. After the table-address and test-pulse
+       repairs synthesis met the large build with 18 ps and the small one
+       with 3 ps (on the accumulator of ``eb_bunch_learn``). An RTL change in
+       any of these units can tip them.
    * - Limits of the trigger-object checks
      - Both proofs of ``eb_cluster`` limit the element values to 0 to 15 and
        4095 and the threshold to 0 to 14 and 4095, and the proof that every

@@ -133,7 +133,10 @@ testbench once for all its rows. Goals given together
 run their checks side by side in one pool of `JOBS` job slots (every core
 unless set), the longest first, and each goal then prints its own summary.
 Simulation builds compile through ccache where it is installed. Outside CI, `make
-synth` synthesizes both builds, `make pnr` lays out the units one by one, and
+synth` synthesizes both builds, `make pnr` lays out the units one by one,
+proves each routed netlist equal to its RTL and runs the synthesized netlists
+from unknown values (a reset run of each, and the top-level smoke test on the
+small build's netlist), and
 `make bcid-study` reruns the study that chose the identification settings. Which tool
 runs each step, and the tool versions, are in `tools/README.rst`.
 
@@ -159,7 +162,7 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Efficiency, saturated, oversampled mode (primary channels) | at least 99 %, PF-04 population and phase | 99.395 % (small), 99.345 % (large) | `make test` (`efficiency_os_sat_*`) |
 | Latency, oversampled mode | as above | at most 115 cycles (primaries 95 to 112, partner time words 98 to 115), every ET and time word in the frame of its own crossing, header at T0(n)+105 in both modes | `make test` (`latency_os_small`, `latency_os_large`) |
 | Time resolution, oversampled mode | no figure set (printed only) | bias 0.348 ns, RMS 0.837 ns over 19,981 timed pulses (large); 0.343 ns and 0.840 ns (small); per sixteenth of a crossing in `doc/results.rst` | `make test` (`time_resolution_*`) |
-| Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds on the release 1.5 RTL (large 6 ps, small 6 ps); layout of the units this release changed (`eb_readout` with the encoder and packer, `eb_regs`, `eb_timing`, and `eb_bunch_ped`, `eb_slice` and `eb_slice_odd` after a reset change in `eb_bunch_ped`) and the small build's reset run: all routed with no DRC violation, met setup and hold at WC and BC (thinnest: `eb_slice_odd` 11.9 ps hold at BC, `eb_readout` 44.0 ps setup at WC), proved equal to their RTL, reset runs passing; the other layout runs are those of releases 1.4 (thinnest `eb_frame` 3.7 ps hold at BC) and 1.3 | `make synth`, `make pnr` |
+| Clock | 600 MHz at the ASAP7 slow corner | synthesis met on both builds on the current RTL (large 18 ps, small 3 ps); `eb_regs` and `eb_timing` laid out again after the table-address and test-pulse repairs, and the small build's reset run and top-level smoke test on its netlist: both routed with no DRC violation, met setup and hold at WC and BC (`eb_timing` 9.3 ps and `eb_regs` 10.2 ps hold at BC), proved equal to their RTL, reset runs and the netlist smoke test passing; the layouts of `eb_readout`, `eb_bunch_ped`, `eb_slice` and `eb_slice_odd` are those of release 1.5 (thinnest `eb_slice_odd` 11.9 ps hold at BC, `eb_readout` 44.0 ps setup at WC), the other layout runs those of releases 1.4 (thinnest `eb_frame` 3.7 ps hold at BC) and 1.3 | `make synth`, `make pnr` |
 | Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 84 of 85 cover points hit and one excluded (the bent plateau needs two columns, and coverage is measured on the small build), six line and branch exclusions, each with its reason | `make coverage` |
 | Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved, the veto window also for an even and an odd slice joined by the pair link with the mode free; the readout order without a bound in two halves that meet at the descriptor FIFO; frame content also for the object lanes; no two neighbouring seeds and the seed count of every column without a bound, every seed in its slot bounded at depth 10 (two columns); 21 checks pass; for compression the packer and its handoff from the encoder unbounded (every bit sent once and in order, also with the stream stalled and the encoder full), the codes bounded at depth 11; 25 checks pass | `make formal` |
 | Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 201 rows in eight draws (row m39 left the table when its line went): 188 killed, 11 proved equivalent, 2 waived | `make mutants` |
@@ -175,7 +178,7 @@ only past the specification's overflow limit of 64 waiting runs; some status
 timing is left open by the interface, so the model accepts a window there;
 windows of 1 and 2 samples without zero suppression leave at under one beat
 per cycle; the layout margins of `eb_slice`, `eb_frame` and `eb_readout` and
-the synthesis margins of both builds (6 ps each) are thin; coverage is measured on the
+the synthesis margins of both builds (18 ps large, 3 ps small) are thin; coverage is measured on the
 small build; mutant row m65 is the second waived row; a software table write
 and the learning status have windows in which the model accepts either value;
 an eqy pass is not trusted alone; the slot proof of
