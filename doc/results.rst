@@ -3375,8 +3375,9 @@ Known issues
        copy or a spy trigger shows, so the model accepts a window (see the
        verification plan, Status reads and busy). Not compared at the top
        level: RATE saturation at 65535 (a gate of 65,536 crossings), the first
-       gate after reset and gates next to a RATE_CONFIG commit, spy arm and
-       trigger in one write, and busy in the hold-off of a BUSY_CONFIG commit.
+       gate after reset and gates next to a RATE_CONFIG commit (whose timing
+       the interface now gives), spy arm and trigger in one write, and busy in
+       the hold-off of a BUSY_CONFIG commit.
    * - Readout rate at small windows
      - Without zero suppression, windows of 1 and 2 samples send 0.5 and 0.75
        beats per cycle, because the record stage makes one record per cycle.
@@ -3472,3 +3473,8 @@ Known issues
        crossing that a first BCR cuts to one cycle, which the first-BCR
        masking of the interface rules out, so it is reached in ``pair_decide``
        and not at the ports.
+   * - Playback write timing not checked
+     - The interface gives the cycle from which a ``PLAYBACK_DATA`` write is
+       used (three cycles after its handshake) and the cycle in which each
+       crossing reads its playback word. That figure was read from the RTL,
+       and the model does not time playback writes, so no test checks it.
