@@ -2866,7 +2866,7 @@ static uint32_t table_addr_step(uint32_t addr) {
  * stepped address (left). A write in the AR cycle itself goes before the read when
  * ar_cycle_first is set and after it otherwise. */
 static void table_read_order(const struct bunch_state *b, int64_t ar, int ar_cycle_first,
-                             uint32_t *used, uint32_t *left) {
+                             int channels, uint32_t *used, uint32_t *left) {
     int64_t oldest = b->addr_log_total > ADDR_LOG ? b->addr_log_total - ADDR_LOG : 0;
     int64_t k = b->addr_log_total;
     while (k > oldest) {
@@ -2876,7 +2876,8 @@ static void table_read_order(const struct bunch_state *b, int64_t ar, int ar_cyc
     }
     uint32_t addr = k == b->addr_log_total ? b->table_addr : b->addr_log[k % ADDR_LOG].before;
     *used = addr;
-    addr = table_addr_step(addr);
+    /* an access to a channel that the build lacks answers SLVERR and leaves the address alone */
+    if ((int)((addr >> 16) & 0xFF) < channels) addr = table_addr_step(addr);
     for (; k < b->addr_log_total; k++) {
         const addr_write_t *w = &b->addr_log[k % ADDR_LOG];
         addr = table_addr_merge(addr, w->data, w->bytes);
@@ -3014,8 +3015,8 @@ static int bunch_read(eb_model *m, const reg_t *r, uint64_t ar_cycle, uint32_t *
         return EB_MODEL_OKAY;
     case R_TABLE_DATA: {
         uint32_t used, left, used_late, left_late;
-        table_read_order(b, ar, 1, &used, &left);
-        table_read_order(b, ar, 0, &used_late, &left_late);
+        table_read_order(b, ar, 1, m->channels, &used, &left);
+        table_read_order(b, ar, 0, m->channels, &used_late, &left_late);
         int g = (int)((used >> 16) & 0xFF), x = (int)(used & 0xFFF);
         int g_late = (int)((used_late >> 16) & 0xFF), x_late = (int)(used_late & 0xFFF);
         if (g >= m->channels) {
