@@ -302,8 +302,12 @@ struct eb_model {
 
     /* test pulses */
     int tp_running;
+    int tp_command;
     int tp_fires;
+    int tp_count;
+    int64_t tp_count_seq;
     uint32_t tp_last_orbit;
+    uint32_t tp_wait;
     int64_t tp_accepts[64];
     int tp_accept_count;
     int64_t tp_fire_cycle;
@@ -685,7 +689,9 @@ static void reset_state(eb_model *m) {
     m->pattern_from = m->cycle + 1;
 
     m->tp_running = 0;
+    m->tp_command = 0;
     m->tp_fires = 0;
+    m->tp_count = 0;
     m->tp_accept_count = 0;
     m->tp_fire_cycle = -1;
 
@@ -1203,40 +1209,47 @@ static void take_accept(eb_model *m, int test_pulse) {
 }
 
 /* Test pulses */
+
+/* The count of a sequence is that of the crossing whose start follows the arming request, so a
+ * request in the last cycle of a crossing takes a count committed at the next one. That commit
+ * is decided only at the crossing start, so the count is read there. */
 static void tp_arm(eb_model *m) {
     if (m->tp_running) return;
     m->tp_running = 1;
     m->tp_fires = 0;
+    m->tp_count = 0;
+    m->tp_count_seq = (m->phase == PHASES - 1 || m->force_zero) ? m->seq + 1 : m->seq;
+}
+
+static void tp_latch_count(eb_model *m) {
+    if (!m->tp_running || m->tp_count > 0 || m->seq < m->tp_count_seq) return;
+    int count = (int)(config_at(m, m->tp_count_seq)->global[G_TP_REPEAT] & 0xFFFF);
+    m->tp_count = count == 0 ? 1 : count;
 }
 
 static void tp_crossing_start(eb_model *m, crossing_t *r) {
     const config_t *c = config_at(m, m->seq);
     uint32_t tp_config = c->global[G_TP_CONFIG];
-    uint32_t tp_repeat = c->global[G_TP_REPEAT];
     int target = (int)(tp_config & 0xFFF);
     int delay = (int)((tp_config >> 16) & 0xFF);
-    int count = (int)(tp_repeat & 0xFFFF);
-    int spacing = (int)((tp_repeat >> 16) & 0xFFFF);
-    if (count == 0) count = 1;
+    int spacing = (int)((c->global[G_TP_REPEAT] >> 16) & 0xFFFF);
     if (spacing == 0) spacing = 1;
 
-    /* count and spacing are those in force at the crossing of the pulse, so a commit during a
-     * sequence spaces the next pulse from the last one by the new spacing */
-    if (m->tp_running && m->tp_fires < count && m->crossing == target &&
-        (m->tp_fires == 0 ||
-         ((m->orbit_count - m->tp_last_orbit) & 0xFFFFFF) >= (uint32_t)spacing)) {
+    /* each pulse sets the wait to the next one from the spacing at its own crossing; waiting
+     * for at least that many orbit starts lets a pulse whose orbit was cut short fire later */
+    tp_latch_count(m);
+    if (m->tp_running && m->tp_fires < m->tp_count && m->crossing == target &&
+        (m->tp_fires == 0 || ((m->orbit_count - m->tp_last_orbit) & 0xFFFFFF) >= m->tp_wait)) {
         m->tp_fire_cycle = m->cycle;
         r->test_pulse = 1;
         if (m->tp_accept_count < 64) m->tp_accepts[m->tp_accept_count++] = m->seq + delay;
         m->tp_fires++;
         m->tp_last_orbit = m->orbit_count;
+        m->tp_wait = (uint32_t)spacing;
     }
 }
 
 static void tp_internal_accepts(eb_model *m) {
-    const config_t *c = config_at(m, m->seq);
-    int count = (int)(c->global[G_TP_REPEAT] & 0xFFFF);
-    if (count == 0) count = 1;
     if (m->phase == 0) {
         int kept = 0;
         for (int i = 0; i < m->tp_accept_count; i++) {
@@ -1247,7 +1260,9 @@ static void tp_internal_accepts(eb_model *m) {
         }
         m->tp_accept_count = kept;
     }
-    if (m->tp_running && m->tp_fires >= count && m->tp_accept_count == 0) m->tp_running = 0;
+    tp_latch_count(m);
+    if (m->tp_running && m->tp_count > 0 && m->tp_fires >= m->tp_count && m->tp_accept_count == 0)
+        m->tp_running = 0;
 }
 
 /* Commit at an orbit boundary */
@@ -1593,7 +1608,9 @@ void eb_model_cycle(eb_model *m, int rst_n, int strobes, const uint32_t *lanes) 
             }
         }
     }
-    if (strobes & EB_STROBE_TP) tp_arm(m);
+    /* a COMMAND.tp write arms one cycle after its handshake */
+    if ((strobes & EB_STROBE_TP) || m->tp_command) tp_arm(m);
+    m->tp_command = 0;
 
     for (int s = 0; s < m->slices; s++) lane_word(m, s, (lanes[s / 2] >> (16 * (s % 2))) & 0xFFFF);
 
@@ -1960,7 +1977,7 @@ int eb_model_write(eb_model *m, uint32_t addr, uint32_t data, uint32_t strb) {
         return EB_MODEL_OKAY;
     case R_COMMAND:
         if (bytes & 1) {
-            if (data & 1) tp_arm(m);
+            if (data & 1) m->tp_command = 1;
             status_command(m, data);
             if (data & 8) {
                 for (int g = 0; g < m->channels; g++) clear_channel_flag(m, g);
