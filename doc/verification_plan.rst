@@ -319,8 +319,13 @@ Test cases
      - FN-TM-03, FN-RG-02
    * - ``tp_commit_repeat``
      - count and spacing committed one orbit after the first pulse of a
-       sequence. The next pulse is spaced from the last one by the new spacing,
-       and the sequence stops at the new count
+       sequence, which keeps the count it was armed with while every pulse
+       sets the wait to the next one from the spacing at its own crossing
+       (count 4 spacing 2 with count 2 spacing 3 committed fires in orbits
+       ``k``, ``k+2``, ``k+5`` and ``k+8``). Then ``tp_request`` in
+       ``T0(B) - 1`` and ``T0(B) - 2``, and ``COMMAND.tp`` with its handshake
+       in ``T0(B) - 1`` to ``T0(B) - 3`` or earlier, each with the count
+       changed at ``B``: the first pulse and the count follow the request cycle
      - FN-TM-03, FN-RG-02
    * - ``tp_commit_request``
      - ``tp_request`` sampled 1 to 14 cycles before ``T0(B)``, with the crossing

@@ -438,11 +438,18 @@ class eb_test_tp_commit_delay extends eb_test_tp_commit;
   endtask
 endclass
 
-// Count and spacing changed at a commit while a sequence runs
+// Count and spacing changed at a commit. A sequence keeps the count it was armed with, and each
+// pulse sets the wait to the next one from the spacing at its own crossing.
 class eb_test_tp_commit_repeat extends eb_test_tp_commit;
+  int command_offsets[int];
+
   function new(eb_env env);
     super.new(env, "tp_commit_repeat");
     min_events = 5;
+  endfunction
+
+  function void push_pulses(ref longint expected[$], longint first, int orbits[$]);
+    foreach (orbits[i]) expected.push_back(first + longint'(knobs.orbit_length) * orbits[i]);
   endfunction
 
   // fires at crossing 6 of orbit k, then a commit at the start of orbit k + 1
@@ -450,7 +457,6 @@ class eb_test_tp_commit_repeat extends eb_test_tp_commit;
     longint b;
     longint first;
     longint expected[$];
-    int length = knobs.orbit_length;
     settle(tp_config(6, 2), old_repeat, b);
     at_crossing(20);
     env.write(REG_COMMAND, 32'h1);
@@ -459,16 +465,85 @@ class eb_test_tp_commit_repeat extends eb_test_tp_commit;
     at_crossing(10);
     env.write(REG_TP_REPEAT, new_repeat);
     commit();
-    foreach (orbits[i]) expected.push_back(first + longint'(length) * orbits[i]);
-    expect_fires(what, first, expected, length * (orbits[$] + 1));
+    push_pulses(expected, first, orbits);
+    expect_fires(what, first, expected, knobs.orbit_length * (orbits[$] + 1));
+  endtask
+
+  // tp_request strobe `lead` cycles ahead of T0(B), the count changed at B, spacing 2
+  task request_round(int lead, int old_count, int new_count);
+    longint b;
+    longint expected[$];
+    int count = lead <= 1 ? new_count : old_count;
+    request_before_commit(tp_config(6, 2), tp_repeat(new_count, 2), lead, b);
+    for (int i = 0; i < count; i++) expected.push_back(b + 6 + 2 * i * knobs.orbit_length);
+    expect_fires($sformatf("request %0d cycles before T0(B), count %0d, count %0d committed", lead,
+                           old_count, new_count), b, expected,
+                 2 * knobs.orbit_length * (count - 1) + 20);
+  endtask
+
+  // COMMAND.tp posted `lead` cycles ahead of T0(B) with crossing 0, the count changed at B. The
+  // handshake edge sets both the first pulse and the count.
+  task command_round(int lead, int old_count, int new_count);
+    eb_axil_txn write;
+    longint b;
+    longint t0;
+    longint offset;
+    longint first;
+    longint expected[$];
+    int count;
+    int last = knobs.orbit_length - 1;
+    at_crossing(20);
+    env.write(REG_TP_CONFIG, tp_config(0, 2));
+    env.write(REG_TP_REPEAT, tp_repeat(new_count, 2));
+    commit();
+    at_crossing(last, 15 - lead);
+    write = env.axil.post_write(REG_COMMAND, 32'h1);
+    at_crossing(0);
+    b = seq_now();
+    t0 = env.cycle;
+    while (!write.done) env.wait_cycles(1);
+    offset = t0 - write.handshake_cycle;
+    command_offsets[int'(offset)] = 1;
+    first = offset >= 2 ? b : b + knobs.orbit_length;
+    count = offset <= 2 ? new_count : old_count;
+    for (int i = 0; i < count; i++) expected.push_back(first + 2 * i * knobs.orbit_length);
+    expect_fires($sformatf("COMMAND.tp %0d cycles before T0(B), count %0d, count %0d committed",
+                           offset, old_count, new_count), b, expected,
+                 2 * knobs.orbit_length * count + 20);
   endtask
 
   virtual task body();
+    longint b;
+    int count = 1;
+    // the pulse at k waits the old spacing, later ones the new, and the count stays
     repeat_round("count 4 spacing 2, count 2 spacing 3 committed", tp_repeat(4, 2),
-                 tp_repeat(2, 3), '{0, 3});
+                 tp_repeat(2, 3), '{0, 2, 5, 8});
     repeat_round("count 2 spacing 3, count 3 spacing 1 committed", tp_repeat(2, 3),
-                 tp_repeat(3, 1), '{0, 1, 2});
-    repeat_round("count 3 spacing 1, count 1 committed", tp_repeat(3, 1), tp_repeat(1, 1), '{0});
+                 tp_repeat(3, 1), '{0, 3});
+    repeat_round("count 3 spacing 1, count 1 committed", tp_repeat(3, 1), tp_repeat(1, 1),
+                 '{0, 1, 2});
+    // a wait of 4 set before B is kept, the pulse after B waits 1
+    repeat_round("count 3 spacing 4, spacing 1 committed", tp_repeat(3, 4), tp_repeat(3, 1),
+                 '{0, 4, 5});
+    // the pulse in the orbit of B sets a wait of 3
+    repeat_round("count 4 spacing 1, spacing 3 committed", tp_repeat(4, 1), tp_repeat(4, 3),
+                 '{0, 1, 4, 7});
+
+    // the strobe in T0(B) - 1 arms with the count committed at B, one in T0(B) - 2 with the old
+    settle(tp_config(6, 2), tp_repeat(1, 2), b);
+    request_round(1, 1, 3);
+    request_round(2, 3, 1);
+    request_round(2, 1, 3);
+    request_round(1, 3, 1);
+
+    // a COMMAND.tp handshake in T0(B) - 2 arms with the new count and fires at B, one in
+    // T0(B) - 3 with the old count, one in T0(B) - 1 with the new count an orbit later
+    for (int lead = 2; lead <= 9; lead++) begin
+      command_round(lead, count, lead % 2 == 0 ? 3 : 1);
+      count = lead % 2 == 0 ? 3 : 1;
+    end
+    require(command_offsets.exists(1) && command_offsets.exists(2) && command_offsets.exists(3),
+            "COMMAND.tp handshakes in T0(B) - 1, T0(B) - 2 and T0(B) - 3");
   endtask
 endclass
 
