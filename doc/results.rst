@@ -3276,16 +3276,6 @@ Known issues
        test can check against the specification, and the scope proof on
        ``eb_top`` gave no answer in 20 minutes (see Verification runs). It is
        the second of the two waived rows, and no proof shows it equivalent.
-   * - TABLE_ADDR written during a TABLE_DATA access
-     - ``table_addr_meet`` fails on both builds. A TABLE_DATA read whose wait
-       a TABLE_ADDR write lands in returns the entry at the old address, yet
-       the written address is stepped as well, and a partial TABLE_ADDR write
-       merges with the address before the step.
-   * - Test-pulse settings at the commit boundary
-     - ``tp_commit_crossing``, ``tp_commit_delay``, ``tp_commit_repeat`` and
-       ``tp_commit_request`` fail on both builds. A pulse at the commit
-       boundary ``B`` still uses the crossing and delay in force before ``B``,
-       and the pulse after a commit during a sequence keeps the old spacing.
    * - Table and learning timing left open
      - A software table write lands somewhere between its handshake and its
        response, so the model does not compare a filter output whose table
