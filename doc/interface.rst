@@ -2287,7 +2287,7 @@ once.
    * - 0x005C
      - TP_REPEAT
      - RW shadow
-     - 15:0 count (0), 31:16 spacing in orbits (0)
+     - 15:0 count (0), 31:16 spacing in orbit starts (0)
    * - 0x0060
      - RATE_CONFIG
      - RW shadow
