@@ -48,6 +48,10 @@ formal.eb_comp.cover.depth := 14
 
 # The order proof takes about 5 minutes of CPU, longer on a loaded machine.
 formal.eb_accept_queue.order_no_reuse.timeout := 900
+# The output-stage cover spends most of its time writing the traces of its
+# deepest covers. It took 561 s alone on a slower machine and ran past 600 s
+# beside the other goals there.
+formal.eb_event_out.cover.timeout := 1800
 
 # These took longest when measured, so they start ahead of the others.
 FORMAL_FIRST := eb_accept_queue.order_no_reuse
