@@ -23,7 +23,10 @@ release 1.4 code (commit 3cc9efc) with an empty HOME. The latency,
 throughput and efficiency figures of that run are those of the run of release
 1.3 (commit 0dd72eb), figure for figure, and so are those of the ``.ci/run``
 of the release 1.5 code (commit 0946d3b), which adds the compressed
-throughput runs below. The other figures of this document were not compared
+throughput runs below. The ``.ci/run`` of commit d1e7cbf, after the
+table-address and test-pulse repairs, gave the same figures but for the two
+rows with four coefficient sets, which were measured again with the tuned sets
+(see Coefficient sets). The other figures of this document were not compared
 between the runs.
 
 .. list-table::
@@ -3433,17 +3436,21 @@ Known issues
        ``cluster_reset`` checks one event, because the accepts before each
        reset are cut off with their events.
    * - CI run time
-     - The ``.ci/run`` of release 1.5 (commit 0946d3b, clean clone, empty
-       ``HOME``, nothing else running, timed with ``time``) took 22 min 4 s on
-       8 cores with 115 min 34 s of user and 6 min 15 s of system time, inside
-       the half hour and the 180 minutes of processor time. The timed run on
-       two cores (see Run times, Two-core run after the cuts) was made on the
-       code before compression and took 50 min 50 s. No two-core run of the
-       release 1.5 code was made. Its processor time is about 20 minutes more,
-       so we expect about an hour there. The machine of these runs took about
-       half the processor time of the machine of the release 1.4 run for the
-       same work (the old mutant goal alone took 4,542 s here against 8,766 s
-       there), and a slower machine will take longer.
+     - The ``.ci/run`` of the current code (commit d1e7cbf, clean clone,
+       empty ``HOME``, nothing else running, timed with ``time``) passed every
+       goal in 35 min 33 s on 8 cores, with 238 min 15 s of user and 9 min 19 s
+       of system time (248 minutes of processor time), so the 180 minutes are
+       missed on this machine and the half hour too. The same work took about
+       twice the processor time of the machine of the release 1.5 run, whose
+       ``.ci/run`` (commit 0946d3b) took 22 min 4 s with 122 minutes of
+       processor time: ``eb_event_out.cover`` alone took 561 s here against
+       181 s there. A two-core machine of this speed would take over two
+       hours. No two-core run was made of this code. The timed run on two
+       cores (see Run times, Two-core run after the cuts) was made on the code
+       before compression, on the faster machine, and took 50 min 50 s. The
+       goal that took most here was ``test``, with 4,581 s in its runs and
+       2,578 s in its builds, then ``mutants`` (3,510 s), ``formal`` (2,746 s)
+       and ``test-second`` (1,351 s).
    * - Coverage of the large build
      - ``make coverage`` takes the small build and the unit tests only, because
        the instrumented large-build testbench did not finish compiling in 32

@@ -166,7 +166,7 @@ All figures are in `doc/results.rst`, with the test that measured each.
 | Coverage | 90 % of lines and branches, every plan cover point | line 100 %, branch 100 %, 84 of 85 cover points hit and one excluded (the bent plateau needs two columns, and coverage is measured on the small build), six line and branch exclusions, each with its reason | `make coverage` |
 | Invariants | every accept one event, in order; one identification per veto window; frame content of its crossing | all three proved, the veto window also for an even and an odd slice joined by the pair link with the mode free; the readout order without a bound in two halves that meet at the descriptor FIFO; frame content also for the object lanes; no two neighbouring seeds and the seed count of every column without a bound, every seed in its slot bounded at depth 10 (two columns); 21 checks pass; for compression the packer and its handoff from the encoder unbounded (every bit sent once and in order, also with the stream stalled and the encoder full), the codes bounded at depth 11; 25 checks pass | `make formal` |
 | Mutants | 30 one-line faults a draw, each caught or proved equivalent, at most two waived | 201 rows in eight draws (row m39 left the table when its line went): 188 killed, 11 proved equivalent, 2 waived | `make mutants` |
-| CI run time | half an hour (aim); under 180 minutes of processor time; a two-core run within 90 minutes | release 1.5 (commit 0946d3b): 22 min 4 s on 8 cores, 115 min 34 s user and 6 min 15 s system (122 minutes of processor time); before compression (commit 6b5f871) on two cores: 50 min 50 s, 95 min 32 s user and 5 min 29 s system | `.ci/run` (`make lint test test-second elab coverage formal mutants`) |
+| CI run time | half an hour (aim); under 180 minutes of processor time; a two-core run within 90 minutes | current code (commit d1e7cbf) on 8 cores: 35 min 33 s, 238 min 15 s user and 9 min 19 s system (248 minutes of processor time), every goal passing, on a machine that took about twice the processor time of the one of the release 1.5 run (22 min 4 s, 122 minutes); the half hour and the 180 minutes are missed there, and no two-core run of this code was made; before compression (commit 6b5f871) on two cores of the faster machine: 50 min 50 s | `.ci/run` (`make lint test test-second elab coverage formal mutants`) |
 
 ## Known issues
 
@@ -177,7 +177,9 @@ not in cycles (95 to 115, fixed per channel); an accept is lost, and counted,
 only past the specification's overflow limit of 64 waiting runs; some status
 timing is left open by the interface, so the model accepts a window there;
 windows of 1 and 2 samples without zero suppression leave at under one beat
-per cycle; the layout margins of `eb_slice`, `eb_frame` and `eb_readout` and
+per cycle; the CI run takes 248 minutes of processor time on the machine of the
+latest run, past the 180 aimed for; the playback write timing that the
+interface gives is not checked by a test; the layout margins of `eb_slice`, `eb_frame` and `eb_readout` and
 the synthesis margins of both builds (18 ps large, 3 ps small) are thin; coverage is measured on the
 small build; mutant row m65 is the second waived row; a software table write
 and the learning status have windows in which the model accepts either value;
