@@ -2329,7 +2329,6 @@ struct bunch_state {
     int64_t addr_lo;
     int64_t addr_hi;
     int addr_write;
-    int addr_unknown;
     addr_write_t addr_log[ADDR_LOG];
     int64_t addr_log_total;
     uint32_t learn_config;
@@ -2535,7 +2534,6 @@ static void bunch_reset(eb_model *m) {
     b->table_addr = 0;
     b->addr_lo = b->addr_hi = -1000000;
     b->addr_write = 0;
-    b->addr_unknown = 0;
     b->addr_log_total = 0;
     b->learn_config = 0;
     memset(b->learn_mask, 0, sizeof b->learn_mask);
@@ -2878,17 +2876,16 @@ static uint32_t table_addr_step(uint32_t addr) {
     return (addr & ~0xFFFu) | ((addr + 1) & 0xFFF);
 }
 
-/* A TABLE_DATA read and its step come before every TABLE_ADDR write that lands after its AR
- * handshake, so the read uses the address as it stood then (used) and the writes merge with the
- * stepped address (left). A write in the AR cycle itself goes before the read when
- * ar_cycle_first is set and after it otherwise. */
-static void table_read_order(const struct bunch_state *b, int64_t ar, int ar_cycle_first,
-                             int channels, uint32_t *used, uint32_t *left) {
+/* A TABLE_DATA read and its step come before every TABLE_ADDR write whose handshake comes after
+ * its AR handshake, so the read uses the address as it stood then (used) and those writes merge
+ * with the stepped address (left). A write in the AR cycle itself comes first. */
+static void table_read_order(const struct bunch_state *b, int64_t ar, int channels,
+                             uint32_t *used, uint32_t *left) {
     int64_t oldest = b->addr_log_total > ADDR_LOG ? b->addr_log_total - ADDR_LOG : 0;
     int64_t k = b->addr_log_total;
     while (k > oldest) {
         const addr_write_t *w = &b->addr_log[(k - 1) % ADDR_LOG];
-        if (w->cycle < ar || (w->cycle == ar && ar_cycle_first)) break;
+        if (w->cycle <= ar) break;
         k--;
     }
     uint32_t addr = k == b->addr_log_total ? b->table_addr : b->addr_log[k % ADDR_LOG].before;
@@ -2931,7 +2928,6 @@ static int bunch_write(eb_model *m, const reg_t *r, uint32_t data, uint32_t strb
         w->bytes = bytes;
         b->addr_log_total++;
         b->table_addr = table_addr_merge(b->table_addr, data, bytes);
-        if ((bytes & TABLE_ADDR_FIELDS) == TABLE_ADDR_FIELDS) b->addr_unknown = 0;
         b->addr_lo = m->cycle;
         b->addr_hi = m->cycle;
         b->addr_write = 0;
@@ -3028,29 +3024,22 @@ static int bunch_read(eb_model *m, const reg_t *r, uint64_t ar_cycle, uint32_t *
         return EB_MODEL_OKAY;
     case R_TABLE_ADDR:
         *data = b->table_addr;
-        if ((b->addr_hi >= ar && b->addr_lo <= now) || b->addr_unknown) *check_mask = 0;
+        if (b->addr_hi >= ar && b->addr_lo <= now) *check_mask = 0;
         return EB_MODEL_OKAY;
     case R_TABLE_DATA: {
-        uint32_t used, left, used_late, left_late;
-        table_read_order(b, ar, 1, m->channels, &used, &left);
-        table_read_order(b, ar, 0, m->channels, &used_late, &left_late);
+        uint32_t used, left;
+        table_read_order(b, ar, m->channels, &used, &left);
         int g = (int)((used >> 16) & 0xFF), x = (int)(used & 0xFFF);
-        int g_late = (int)((used_late >> 16) & 0xFF), x_late = (int)(used_late & 0xFFF);
         if (g >= m->channels) {
             *check_mask = 0xFFFFFFFF;
             b->table_addr = left;
             return EB_MODEL_SLVERR;
         }
         int32_t value = b->table[g][x];
-        int fixed = b->known[g][x] && !b->addr_unknown;
+        int fixed = b->known[g][x];
         /* a TABLE_ADDR write during the read is ordered after it, so only the step of a
          * TABLE_DATA write still in flight leaves the address open */
         if (b->addr_write && b->addr_hi >= ar && b->addr_lo <= now) fixed = 0;
-        /* a TABLE_ADDR write in the AR cycle itself may go either side of the read */
-        if (used_late != used && (g_late >= m->channels || !b->known[g_late][x_late] ||
-                                  b->table[g_late][x_late] != value))
-            fixed = 0;
-        if (left_late != left) b->addr_unknown = 1;
         /* software writes landing inside the read */
         for (int i = 0; i < b->soft_total && i < SOFT_WRITES; i++) {
             const soft_write_t *w = &b->soft[i];
