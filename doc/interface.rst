@@ -2140,17 +2140,19 @@ Spy, playback and rate meters
 
 The spy memory of each slice records, in a ring of 32 crossings, either the sample
 words (offset 24) or the result words (offset 79) of its 15 channels, chosen by
-``SPY_CONFIG.source``. Recording starts with the first crossing whose sample
-words (offset 24) all come after the reset or the arm, also when the spy
-records result words. A trigger (``COMMAND.spy``, an accept when
+``SPY_CONFIG.source``. Recording starts with the first crossing whose words of
+the recorded source (sample words at offset 24, result words at offset 79) all
+come after the reset or the arm. After a commit at crossing ``B`` that changes
+the source, it starts with crossing ``B``. A trigger (``COMMAND.spy``, an accept when
 ``SPY_CONFIG.on_accept`` is set, ``tp_fire`` when ``SPY_CONFIG.on_test_pulse`` is
 set) marks the crossing that the recording shows when the trigger reaches it
 (for example ``tp_fire`` at ``T0(x)`` marks crossing ``x - 2`` of the samples or
 ``x - 6`` of the results). The trigger crossing and ``SPY_CONFIG.post`` more
 crossings are recorded, then the ring freezes. Triggers are ignored while the
 post count runs or while frozen. ``COMMAND.spy_arm`` empties the ring and
-restarts recording, and an arm and a trigger in one write act in that order. A
-commit that changes the source acts as an arm. After reset the spy records
+restarts recording, and an arm and a trigger in one write act in that order:
+the trigger then marks the first crossing recorded after the arm. A commit that
+changes the source acts as an arm. After reset the spy records
 sample words with a post count of 16.
 
 Software reads the ring through ``SPY_ADDR`` and ``SPY_DATA``. The address holds
