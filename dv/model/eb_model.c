@@ -2974,7 +2974,7 @@ static int bunch_write(eb_model *m, const reg_t *r, uint32_t data, uint32_t strb
             result_free_late(m, n, g);
         }
         if (b->table_addr >> 31) {
-            b->table_addr = (b->table_addr & ~0xFFFu) | ((uint32_t)(x + 1) & 0xFFF);
+            b->table_addr = table_addr_step(b->table_addr);
             b->addr_lo = m->cycle;
             b->addr_hi = w->landed;
             b->addr_write = 1;
